@@ -1,0 +1,177 @@
+Dickite-TLB architecture
+========================
+
+Dickite-TLB translates guest-virtual addresses to host-physical addresses for
+the eight cores of one cluster. Each core has its own L1 slice. A slice that
+misses looks up the shared four-bank L2, which holds combined (guest-virtual to
+host-physical) translations. L2 misses go to the walk scheduler, which merges
+duplicates and hands each distinct miss to one of 16 walker contexts. The
+walkers share one step pipeline, the VS walk cache, the G-stage TLB with its
+walk cache, and one AXI read master. Fences are decoded by the shootdown unit,
+which drives the context tables, and the context tables advance epochs, kill
+flop arrays, issue address probes and poison walkers. A background scrubber
+reclaims entries whose epoch has gone stale.
+
+The block runs on one clock (``clk_i``, 2.6 ns on ASAP7 at the slow corner)
+with one active-low asynchronous reset (``rst_ni``).
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Contents
+   * - dkt_l1
+     - Eight slices, each with its core port, two current-context registers
+       selected by V, a 64-entry fully associative array in flops, eight miss
+       slots with result registers and no-fill bits, and the response merge.
+   * - dkt_l2
+     - Four banks of 128 sets by 8 ways on single-port SRAM, the 32-entry 1G
+       array in flops, the slice-to-bank crossbar, per-bank arbitration of
+       probe, fill, lookup and scrub, and the lookup collector that joins the
+       probes of one lookup and emits its hit or miss.
+   * - dkt_ctx
+     - VMID table (64) and context table (128) as CAMs in flops, epoch
+       registers with used bits, floors and sweep snapshots, size-present and
+       split bits, pinning, allocation and eviction, and the fence match that
+       drives kills and probes.
+   * - dkt_wsched
+     - Pending-miss queue, duplicate-miss merge, oldest-first walker
+       allocation, slot masks and the result broadcast.
+   * - dkt_walk
+     - 16 walker contexts, the shared step pipeline, fill logs and commit,
+       and the AXI read master. dkt_pte supplies its PTE checks.
+   * - dkt_pte
+     - PTE checks, permission checks and fault classification, as functions
+       in dkt_pte_pkg, used by dkt_walk and dkt_l1.
+   * - dkt_vswc, dkt_gtlb
+     - VS walk cache (64 entries in flops), G-stage TLB (128 sets by 4 ways on
+       single-port SRAM) and G walk cache (32 entries in flops).
+   * - dkt_scrub
+     - Sweep sequencing over the L2 banks and the G-TLB, snapshot and floor
+       update.
+   * - dkt_sdn
+     - Fence grant, decode and sequencing, local completion, and the
+       shootdown tree ports.
+   * - dkt_top
+     - Instantiation and wiring only.
+
+Common library
+--------------
+
+Every shared type lives in ``dkt_pkg``. Assertion macros come from
+``dkt_assert.svh``. Find-first, round-robin, oldest-first, any-match and
+all-done selections use the log-depth primitives of ``rtl/lib``
+(dkt_prefix_or, dkt_find_first, dkt_rr_arb, dkt_age_matrix, dkt_any_match,
+dkt_all_done). RAMs sit behind dkt_ram_sp, which maps arrays over 4,096 bits
+to the ASAP7 macros and keeps smaller ones in flops.
+
+Unit interfaces
+---------------
+
+Every interface below is a valid/ready handshake unless it is marked as a
+pulse, in which case the receiver must take it in the cycle it is valid.
+A transfer happens in a cycle where valid and ready are both high. Valid never
+depends combinationally on ready.
+
+Context resolve (dkt_l1 to dkt_ctx)
+   A slice whose request does not match the current-context register selected
+   by its V bit raises ``resolve_valid`` with the normalized key (G fields zero
+   when V is low, ASID and root PPN zero when the VS stage is bare). dkt_ctx
+   takes at most one resolve per cycle and answers with a ``resolve_done``
+   pulse for that slice together with ``resolve_bind`` (VMID and context
+   index). A slice has at most one resolve outstanding. The key includes the
+   root PPNs, so two harts with the same ASID and different page tables get
+   different contexts.
+
+Context state (dkt_ctx to every unit)
+   ``ctx_state`` carries every current epoch (VS and G per VMID entry, one per
+   context entry) and the size-present bits. An epoch changes only at the
+   closing edge of a cycle in which a kill for it is valid.
+
+Pinning references (dkt_l1, dkt_wsched, dkt_walk to dkt_ctx)
+   Every current-context register, outstanding miss slot, pending miss and
+   busy walker publishes the VMID and context index it uses. A referenced
+   entry is never evicted.
+
+L2 lookup (dkt_l1 to dkt_l2)
+   A slice sends a miss with its slot, 4K page number, context indices and
+   the union of the context's and the VMID's size-present bits. The L2
+   answers a hit with a ``resp_valid`` pulse to that slice carrying the slot,
+   the entry and the epochs it was checked against, at most one per slice per
+   cycle. A lookup that misses is not answered to the slice and leaves the L2
+   on a miss lane. ``force_walk`` skips the banks and goes straight to a miss
+   lane (G-stage permission replay). The slice registers the request at the
+   end of cycle 2 of the core request. At zero contention the handshake is in
+   cycle 3 and the response pulse two cycles later, in cycle 5. The slice
+   registers it at the end of cycle 5, checks it in cycle 6 and answers the
+   core in cycle 7.
+
+Misses (dkt_l2 to dkt_wsched)
+   Four lanes, each a handshake. A lane whose miss is not taken keeps it and
+   retries.
+
+Walker allocation (dkt_wsched to dkt_walk)
+   ``start`` names a walker that ``walker_free`` shows free. dkt_walk reads
+   the context key through ``ctx_read_idx`` in the handshake cycle and
+   records the current epochs. ``walker_attach_ok`` is high for a busy walker
+   that may take further attached misses, which is every busy walker except
+   one poisoned and not yet restarted.
+
+Walk results (dkt_walk to dkt_wsched to dkt_l1)
+   dkt_walk presents one result per cycle on ``done``. dkt_wsched frees the
+   walker's key in the same cycle and broadcasts the result with the mask of
+   every attached slot as a one-cycle pulse ``walk_bcast``. A miss that
+   arrives in the cycle of the broadcast is either in the mask or not
+   attached.
+
+Commits (dkt_walk to dkt_l2, dkt_vswc, dkt_gtlb)
+   A walk that ends without a structural fault and was not poisoned writes
+   its fill log: one combined entry into the L2 (a 1G entry goes to the 1G
+   array) and its walk-cache entries. Every fill carries the epochs the
+   walker recorded and is dropped at the array when those differ from the
+   current ones. A combined entry smaller than its VS leaf sets the split bit
+   of its context, or of its VMID when it is global, through ``split``. A G
+   leaf of 512G stored as 1G sets the VMID's G split bit.
+
+Fill notes (dkt_l2, dkt_gtlb to dkt_ctx)
+   A fill accepted by an SRAM array sets the size-present bit and the used
+   bit of the epochs it carries, in the cycle it is accepted.
+
+Fences (dkt_l1 to dkt_sdn to dkt_ctx)
+   A slice offers a fence to dkt_sdn, which grants at most one per cycle
+   (``fence_ready``) in rotation among the slices and the tree. A fence
+   handshaken in cycle t is presented to dkt_ctx as ``fence_cmd`` in cycle
+   t+1, where both CAMs are searched and their match lines registered. In
+   cycle t+2 dkt_ctx drives ``kill`` and the probes, and reports
+   ``fence_status`` with ``fence_blocked`` when an advance would reach a
+   floor, in which case nothing of that fence is applied and dkt_sdn retries
+   it later. Epoch registers load and flop arrays clear at the closing edge
+   of t+2. The fence response returns to the slice through ``fence_done``
+   after the SRAM probes it caused have finished (``probe_done``, in probe
+   order). ``probe_ready`` from dkt_l2 and dkt_gtlb means that a probe issued
+   two cycles later will be accepted, and dkt_sdn grants an address fence only
+   while it is high.
+
+Kill and probe (dkt_ctx to the arrays and walkers)
+   ``kill`` names VMID entries and context entries whose entries die:
+   non-global entries whose context bit is set, every entry whose VMID bit is
+   set, and with ``g_stage`` also the G-stage entries of those VMIDs.
+   ``va_probe`` names a 4K page and the matching VMID and context entries.
+   An entry matches when its VMID or context bit is set (global entries only
+   when ``with_global`` is set) and the probe page falls in the entry's VS
+   leaf. A walker matches at its VS leaf size, or before the leaf at the size
+   of the VS level it has reached. Every outstanding miss slot of a matching
+   context is marked no-fill, whatever its address. ``gpa_probe`` does the
+   same for G-stage entries by guest-physical page.
+
+Scrub (dkt_scrub to dkt_l2, dkt_gtlb, dkt_ctx)
+   dkt_scrub pulses ``sweep_start`` (dkt_ctx copies every epoch into its
+   snapshot), offers every set of every array once, and pulses
+   ``sweep_done`` SCRUB_LATENCY cycles after the last set was accepted, when
+   dkt_ctx loads every floor from its snapshot. An array that accepts a set
+   reads it in an idle cycle, or ahead of lookups when ``scrub_urgent`` is
+   high, and clears the valid bit of every way whose epochs are not current
+   within SCRUB_LATENCY cycles.

@@ -1,0 +1,390 @@
+module dkt_top
+  import dkt_pkg::*;
+(
+  input logic   clk_i,
+  input logic   rst_ni,
+  input strap_t strap_i,
+
+  // core ports
+  input  logic       [NUM_CORES-1:0] core_req_valid_i,
+  output logic       [NUM_CORES-1:0] core_req_ready_o,
+  input  core_req_t  [NUM_CORES-1:0] core_req_i,
+  output logic       [NUM_CORES-1:0] core_resp_valid_o,
+  input  logic       [NUM_CORES-1:0] core_resp_ready_i,
+  output core_resp_t [NUM_CORES-1:0] core_resp_o,
+
+  // axi4 read master
+  output logic    axi_ar_valid_o,
+  input  logic    axi_ar_ready_i,
+  output axi_ar_t axi_ar_o,
+  input  logic    axi_r_valid_i,
+  output logic    axi_r_ready_o,
+  input  axi_r_t  axi_r_i,
+
+  // shootdown link toward the parent
+  output logic                        up_tx_valid_o,
+  output sdn_flit_t                   up_tx_flit_o,
+  input  logic      [SDN_CLASSES-1:0] up_tx_credit_i,
+  input  logic                        up_rx_valid_i,
+  input  sdn_flit_t                   up_rx_flit_i,
+  output logic      [SDN_CLASSES-1:0] up_rx_credit_o,
+
+  // shootdown links toward the children
+  output logic      [NUM_CHILDREN-1:0]                  down_tx_valid_o,
+  output sdn_flit_t [NUM_CHILDREN-1:0]                  down_tx_flit_o,
+  input  logic      [NUM_CHILDREN-1:0][SDN_CLASSES-1:0] down_tx_credit_i,
+  input  logic      [NUM_CHILDREN-1:0]                  down_rx_valid_i,
+  input  sdn_flit_t [NUM_CHILDREN-1:0]                  down_rx_flit_i,
+  output logic      [NUM_CHILDREN-1:0][SDN_CLASSES-1:0] down_rx_credit_o
+);
+
+  // context resolve
+  logic       [NUM_CORES-1:0] resolve_valid;
+  logic       [NUM_CORES-1:0] resolve_ready;
+  ctx_key_t   [NUM_CORES-1:0] resolve_key;
+  logic       [NUM_CORES-1:0] resolve_done;
+  ctx_bind_t                  resolve_bind;
+  ctx_state_t                 ctx_state;
+
+  // pinning references
+  ctx_ref_t [NUM_CUR_REFS-1:0] cur_ref;
+  ctx_ref_t [NUM_SLOTS-1:0] slot_ref;
+  ctx_ref_t [PENDING_DEPTH-1:0] pending_ref;
+  ctx_ref_t [NUM_WALKERS-1:0] walker_ref;
+
+  // l2 lookups and misses
+  logic      [NUM_CORES-1:0] l2_req_valid;
+  logic      [NUM_CORES-1:0] l2_req_ready;
+  l2_req_t   [NUM_CORES-1:0] l2_req;
+  logic      [NUM_CORES-1:0] l2_resp_valid;
+  l2_resp_t  [NUM_CORES-1:0] l2_resp;
+  logic      [MISS_LANES-1:0] miss_valid;
+  logic      [MISS_LANES-1:0] miss_ready;
+  miss_req_t [MISS_LANES-1:0] miss;
+
+  // walks
+  logic                          start_valid;
+  logic                          start_ready;
+  walk_start_t                   start;
+  logic        [NUM_WALKERS-1:0] walker_free;
+  logic        [NUM_WALKERS-1:0] walker_attach_ok;
+  logic                          done_valid;
+  logic                          done_ready;
+  walk_done_t                    done;
+  walk_bcast_t                   walk_bcast;
+  logic        [  CTX_IDX_W-1:0] ctx_read_idx;
+  ctx_key_t                      ctx_read_key;
+
+  // commits
+  logic          l2_fill_valid;
+  logic          l2_fill_ready;
+  l2_fill_t      l2_fill;
+  logic          l2_fill_note_valid;
+  l2_fill_note_t l2_fill_note;
+  logic          g_fill_note_valid;
+  g_fill_note_t  g_fill_note;
+  logic          split_valid;
+  split_note_t   split;
+
+  // walk caches
+  logic       vswc_req_valid;
+  logic       vswc_req_ready;
+  vswc_req_t  vswc_req;
+  logic       vswc_resp_valid;
+  vswc_resp_t vswc_resp;
+  logic       vswc_fill_valid;
+  logic       vswc_fill_ready;
+  vswc_fill_t vswc_fill;
+  logic       gtlb_req_valid;
+  logic       gtlb_req_ready;
+  gtlb_req_t  gtlb_req;
+  logic       gtlb_resp_valid;
+  gtlb_resp_t gtlb_resp;
+  logic       gtlb_fill_valid;
+  logic       gtlb_fill_ready;
+  gtlb_fill_t gtlb_fill;
+  logic       gwc_fill_valid;
+  logic       gwc_fill_ready;
+  gwc_fill_t  gwc_fill;
+
+  // fences
+  logic       [NUM_CORES-1:0]               fence_valid;
+  logic       [NUM_CORES-1:0]               fence_ready;
+  fence_req_t [NUM_CORES-1:0]               fence;
+  logic       [NUM_CORES-1:0]               fence_done;
+  logic       [NUM_CORES-1:0][REQ_ID_W-1:0] fence_done_id;
+  logic                                     cmd_valid;
+  fence_cmd_t                               cmd;
+  logic                                     cmd_status_valid;
+  logic                                     cmd_blocked;
+  ctx_kill_t                                kill;
+  va_probe_t                                va_probe;
+  gpa_probe_t                               gpa_probe;
+  logic                                     l2_probe_ready;
+  logic                                     l2_probe_done;
+  logic                                     gtlb_probe_ready;
+  logic                                     gtlb_probe_done;
+
+  // scrubber
+  logic                                     ctx_urgent;
+  logic                                     sweep_start;
+  logic                                     sweep_done;
+  logic                                     scrub_urgent;
+  logic [L2_BANKS-1:0]                      l2_scrub_valid;
+  logic [L2_BANKS-1:0]                      l2_scrub_ready;
+  logic [L2_BANKS-1:0][$clog2(L2_SETS)-1:0] l2_scrub_set;
+  logic                                     gtlb_scrub_valid;
+  logic                                     gtlb_scrub_ready;
+  logic [$clog2(GTLB_SETS)-1:0]             gtlb_scrub_set;
+
+  dkt_l1 u_l1 (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .core_req_valid_i (core_req_valid_i),
+    .core_req_ready_o (core_req_ready_o),
+    .core_req_i       (core_req_i),
+    .core_resp_valid_o(core_resp_valid_o),
+    .core_resp_ready_i(core_resp_ready_i),
+    .core_resp_o      (core_resp_o),
+    .resolve_valid_o  (resolve_valid),
+    .resolve_ready_i  (resolve_ready),
+    .resolve_key_o    (resolve_key),
+    .resolve_done_i   (resolve_done),
+    .resolve_bind_i   (resolve_bind),
+    .ctx_state_i      (ctx_state),
+    .cur_ref_o        (cur_ref),
+    .slot_ref_o       (slot_ref),
+    .l2_req_valid_o   (l2_req_valid),
+    .l2_req_ready_i   (l2_req_ready),
+    .l2_req_o         (l2_req),
+    .l2_resp_valid_i  (l2_resp_valid),
+    .l2_resp_i        (l2_resp),
+    .walk_bcast_i     (walk_bcast),
+    .fence_valid_o    (fence_valid),
+    .fence_ready_i    (fence_ready),
+    .fence_o          (fence),
+    .fence_done_i     (fence_done),
+    .fence_done_id_i  (fence_done_id),
+    .kill_i           (kill),
+    .va_probe_i       (va_probe)
+  );
+
+  dkt_ctx u_ctx (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .resolve_valid_i     (resolve_valid),
+    .resolve_ready_o     (resolve_ready),
+    .resolve_key_i       (resolve_key),
+    .resolve_done_o      (resolve_done),
+    .resolve_bind_o      (resolve_bind),
+    .ctx_state_o         (ctx_state),
+    .cur_ref_i           (cur_ref),
+    .slot_ref_i          (slot_ref),
+    .pending_ref_i       (pending_ref),
+    .walker_ref_i        (walker_ref),
+    .read_ctx_idx_i      (ctx_read_idx),
+    .read_key_o          (ctx_read_key),
+    .l2_fill_note_valid_i(l2_fill_note_valid),
+    .l2_fill_note_i      (l2_fill_note),
+    .g_fill_note_valid_i (g_fill_note_valid),
+    .g_fill_note_i       (g_fill_note),
+    .split_valid_i       (split_valid),
+    .split_i             (split),
+    .fence_valid_i       (cmd_valid),
+    .fence_i             (cmd),
+    .fence_status_valid_o(cmd_status_valid),
+    .fence_blocked_o     (cmd_blocked),
+    .kill_o              (kill),
+    .va_probe_o          (va_probe),
+    .gpa_probe_o         (gpa_probe),
+    .scrub_urgent_o      (ctx_urgent),
+    .sweep_start_i       (sweep_start),
+    .sweep_done_i        (sweep_done)
+  );
+
+  dkt_l2 u_l2 (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .req_valid_i      (l2_req_valid),
+    .req_ready_o      (l2_req_ready),
+    .req_i            (l2_req),
+    .resp_valid_o     (l2_resp_valid),
+    .resp_o           (l2_resp),
+    .miss_valid_o     (miss_valid),
+    .miss_ready_i     (miss_ready),
+    .miss_o           (miss),
+    .fill_valid_i     (l2_fill_valid),
+    .fill_ready_o     (l2_fill_ready),
+    .fill_i           (l2_fill),
+    .fill_note_valid_o(l2_fill_note_valid),
+    .fill_note_o      (l2_fill_note),
+    .ctx_state_i      (ctx_state),
+    .kill_i           (kill),
+    .va_probe_i       (va_probe),
+    .probe_ready_o    (l2_probe_ready),
+    .probe_done_o     (l2_probe_done),
+    .scrub_valid_i    (l2_scrub_valid),
+    .scrub_ready_o    (l2_scrub_ready),
+    .scrub_set_i      (l2_scrub_set),
+    .scrub_urgent_i   (scrub_urgent)
+  );
+
+  dkt_wsched u_wsched (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .miss_valid_i      (miss_valid),
+    .miss_ready_o      (miss_ready),
+    .miss_i            (miss),
+    .start_valid_o     (start_valid),
+    .start_ready_i     (start_ready),
+    .start_o           (start),
+    .walker_free_i     (walker_free),
+    .walker_attach_ok_i(walker_attach_ok),
+    .done_valid_i      (done_valid),
+    .done_ready_o      (done_ready),
+    .done_i            (done),
+    .bcast_o           (walk_bcast),
+    .pending_ref_o     (pending_ref)
+  );
+
+  dkt_walk u_walk (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .start_valid_i     (start_valid),
+    .start_ready_o     (start_ready),
+    .start_i           (start),
+    .walker_free_o     (walker_free),
+    .walker_attach_ok_o(walker_attach_ok),
+    .done_valid_o      (done_valid),
+    .done_ready_i      (done_ready),
+    .done_o            (done),
+    .walker_ref_o      (walker_ref),
+    .ctx_read_idx_o    (ctx_read_idx),
+    .ctx_read_key_i    (ctx_read_key),
+    .ctx_state_i       (ctx_state),
+    .kill_i            (kill),
+    .va_probe_i        (va_probe),
+    .ar_valid_o        (axi_ar_valid_o),
+    .ar_ready_i        (axi_ar_ready_i),
+    .ar_o              (axi_ar_o),
+    .r_valid_i         (axi_r_valid_i),
+    .r_ready_o         (axi_r_ready_o),
+    .r_i               (axi_r_i),
+    .vswc_req_valid_o  (vswc_req_valid),
+    .vswc_req_ready_i  (vswc_req_ready),
+    .vswc_req_o        (vswc_req),
+    .vswc_resp_valid_i (vswc_resp_valid),
+    .vswc_resp_i       (vswc_resp),
+    .vswc_fill_valid_o (vswc_fill_valid),
+    .vswc_fill_ready_i (vswc_fill_ready),
+    .vswc_fill_o       (vswc_fill),
+    .gtlb_req_valid_o  (gtlb_req_valid),
+    .gtlb_req_ready_i  (gtlb_req_ready),
+    .gtlb_req_o        (gtlb_req),
+    .gtlb_resp_valid_i (gtlb_resp_valid),
+    .gtlb_resp_i       (gtlb_resp),
+    .gtlb_fill_valid_o (gtlb_fill_valid),
+    .gtlb_fill_ready_i (gtlb_fill_ready),
+    .gtlb_fill_o       (gtlb_fill),
+    .gwc_fill_valid_o  (gwc_fill_valid),
+    .gwc_fill_ready_i  (gwc_fill_ready),
+    .gwc_fill_o        (gwc_fill),
+    .l2_fill_valid_o   (l2_fill_valid),
+    .l2_fill_ready_i   (l2_fill_ready),
+    .l2_fill_o         (l2_fill),
+    .split_valid_o     (split_valid),
+    .split_o           (split)
+  );
+
+  dkt_vswc u_vswc (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .req_valid_i (vswc_req_valid),
+    .req_ready_o (vswc_req_ready),
+    .req_i       (vswc_req),
+    .resp_valid_o(vswc_resp_valid),
+    .resp_o      (vswc_resp),
+    .fill_valid_i(vswc_fill_valid),
+    .fill_ready_o(vswc_fill_ready),
+    .fill_i      (vswc_fill),
+    .ctx_state_i (ctx_state),
+    .kill_i      (kill),
+    .va_probe_i  (va_probe)
+  );
+
+  dkt_gtlb u_gtlb (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .req_valid_i      (gtlb_req_valid),
+    .req_ready_o      (gtlb_req_ready),
+    .req_i            (gtlb_req),
+    .resp_valid_o     (gtlb_resp_valid),
+    .resp_o           (gtlb_resp),
+    .fill_valid_i     (gtlb_fill_valid),
+    .fill_ready_o     (gtlb_fill_ready),
+    .fill_i           (gtlb_fill),
+    .gwc_fill_valid_i (gwc_fill_valid),
+    .gwc_fill_ready_o (gwc_fill_ready),
+    .gwc_fill_i       (gwc_fill),
+    .fill_note_valid_o(g_fill_note_valid),
+    .fill_note_o      (g_fill_note),
+    .ctx_state_i      (ctx_state),
+    .kill_i           (kill),
+    .gpa_probe_i      (gpa_probe),
+    .probe_ready_o    (gtlb_probe_ready),
+    .probe_done_o     (gtlb_probe_done),
+    .scrub_valid_i    (gtlb_scrub_valid),
+    .scrub_ready_o    (gtlb_scrub_ready),
+    .scrub_set_i      (gtlb_scrub_set),
+    .scrub_urgent_i   (scrub_urgent)
+  );
+
+  dkt_scrub u_scrub (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .urgent_i     (ctx_urgent),
+    .sweep_start_o(sweep_start),
+    .sweep_done_o (sweep_done),
+    .l2_valid_o   (l2_scrub_valid),
+    .l2_ready_i   (l2_scrub_ready),
+    .l2_set_o     (l2_scrub_set),
+    .gtlb_valid_o (gtlb_scrub_valid),
+    .gtlb_ready_i (gtlb_scrub_ready),
+    .gtlb_set_o   (gtlb_scrub_set),
+    .urgent_o     (scrub_urgent)
+  );
+
+  dkt_sdn u_sdn (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .strap_i           (strap_i),
+    .fence_valid_i     (fence_valid),
+    .fence_ready_o     (fence_ready),
+    .fence_i           (fence),
+    .fence_done_o      (fence_done),
+    .fence_done_id_o   (fence_done_id),
+    .cmd_valid_o       (cmd_valid),
+    .cmd_o             (cmd),
+    .cmd_status_valid_i(cmd_status_valid),
+    .cmd_blocked_i     (cmd_blocked),
+    .va_probe_valid_i  (va_probe.valid),
+    .gpa_probe_valid_i (gpa_probe.valid),
+    .l2_probe_ready_i  (l2_probe_ready),
+    .l2_probe_done_i   (l2_probe_done),
+    .gtlb_probe_ready_i(gtlb_probe_ready),
+    .gtlb_probe_done_i (gtlb_probe_done),
+    .up_tx_valid_o     (up_tx_valid_o),
+    .up_tx_flit_o      (up_tx_flit_o),
+    .up_tx_credit_i    (up_tx_credit_i),
+    .up_rx_valid_i     (up_rx_valid_i),
+    .up_rx_flit_i      (up_rx_flit_i),
+    .up_rx_credit_o    (up_rx_credit_o),
+    .down_tx_valid_o   (down_tx_valid_o),
+    .down_tx_flit_o    (down_tx_flit_o),
+    .down_tx_credit_i  (down_tx_credit_i),
+    .down_rx_valid_i   (down_rx_valid_i),
+    .down_rx_flit_i    (down_rx_flit_i),
+    .down_rx_credit_o  (down_rx_credit_o)
+  );
+
+endmodule

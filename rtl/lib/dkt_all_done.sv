@@ -1,0 +1,28 @@
+module dkt_all_done #(
+  parameter int WIDTH = 8
+) (
+  input  logic [WIDTH-1:0] in_i,
+  output logic             done_o
+);
+
+  localparam int LEVELS = $clog2(WIDTH);
+  localparam int PADDED = 1 << LEVELS;
+
+  // balanced and tree, padded with ones
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
+    logic [(PADDED>>level)-1:0] node;
+
+    for (genvar index = 0; index < (PADDED >> level); index++) begin : g_node
+      if (level > 0) begin : g_and
+        assign node[index] = g_level[level-1].node[2*index] & g_level[level-1].node[2*index+1];
+      end else if (index < WIDTH) begin : g_leaf
+        assign node[index] = in_i[index];
+      end else begin : g_pad
+        assign node[index] = 1'b1;
+      end
+    end
+  end
+
+  assign done_o = g_level[LEVELS].node[0];
+
+endmodule

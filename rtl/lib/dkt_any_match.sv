@@ -1,0 +1,28 @@
+module dkt_any_match #(
+  parameter int WIDTH = 8
+) (
+  input  logic [WIDTH-1:0] in_i,
+  output logic             any_o
+);
+
+  localparam int LEVELS = $clog2(WIDTH);
+  localparam int PADDED = 1 << LEVELS;
+
+  // balanced or tree, padded with zeros
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
+    logic [(PADDED>>level)-1:0] node;
+
+    for (genvar index = 0; index < (PADDED >> level); index++) begin : g_node
+      if (level > 0) begin : g_or
+        assign node[index] = g_level[level-1].node[2*index] | g_level[level-1].node[2*index+1];
+      end else if (index < WIDTH) begin : g_leaf
+        assign node[index] = in_i[index];
+      end else begin : g_pad
+        assign node[index] = 1'b0;
+      end
+    end
+  end
+
+  assign any_o = g_level[LEVELS].node[0];
+
+endmodule

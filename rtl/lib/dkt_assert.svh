@@ -1,0 +1,34 @@
+`ifndef DKT_ASSERT_SVH
+`define DKT_ASSERT_SVH
+
+// every macro needs clk_i and rst_ni in scope and ends with its own semicolon
+`ifndef SYNTHESIS
+
+`define DKT_ASSERT(NAME, PROP) \
+  NAME: assert property (@(posedge clk_i) disable iff (!rst_ni) (PROP)) \
+    else $error("assertion %s failed", `"NAME`");
+
+`define DKT_ASSUME(NAME, PROP) \
+  NAME: assume property (@(posedge clk_i) disable iff (!rst_ni) (PROP)) \
+    else $error("assumption %s failed", `"NAME`");
+
+`define DKT_COVER(NAME, PROP) \
+  NAME: cover property (@(posedge clk_i) disable iff (!rst_ni) (PROP));
+
+`define DKT_ASSERT_KNOWN(NAME, SIG) \
+  `DKT_ASSERT(NAME, !$isunknown(SIG))
+
+`define DKT_ASSERT_ONEHOT0(NAME, SIG) \
+  `DKT_ASSERT(NAME, $onehot0(SIG))
+
+`else
+
+`define DKT_ASSERT(NAME, PROP)
+`define DKT_ASSUME(NAME, PROP)
+`define DKT_COVER(NAME, PROP)
+`define DKT_ASSERT_KNOWN(NAME, SIG)
+`define DKT_ASSERT_ONEHOT0(NAME, SIG)
+
+`endif
+
+`endif

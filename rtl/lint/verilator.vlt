@@ -1,0 +1,12 @@
+`verilator_config
+
+// The assertion macros sample rst_ni in disable iff while the flops use it as
+// an asynchronous reset. Only assertions read it synchronously.
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
+
+// The last macro tile of a wide RAM is padded past DATA_W, and its extra read
+// bits have nowhere to go.
+lint_off -rule UNUSEDSIGNAL -file "*/dkt_ram_sp.sv" -match "*'wide_rdata'*"
+
+// The ASAP7 macro models are kept in one file, and their names are fixed by the PDK.
+lint_off -rule DECLFILENAME -file "*/fakeram_models.sv"
