@@ -22,17 +22,20 @@ module dkt_age_matrix #(
 
   logic [PAIRS-1:0] older_d;
   logic [PAIRS-1:0] older_q;
+  logic [WIDTH-1:0][WIDTH-1:0] beats;
+  logic [INDEX_W-1:0][WIDTH-1:0] select;
 
   if (WIDTH < 2) begin : g_width_check
     $error("dkt_age_matrix needs WIDTH >= 2");
   end
 
   // a new slot is younger than every other, and a tie goes to the lower index
-  for (genvar row = 0; row < WIDTH; row++) begin : g_update_row
-    for (genvar column = row + 1; column < WIDTH; column++) begin : g_update_column
-      localparam int PAIR = pair(row, column);
-
-      assign older_d[PAIR] = alloc_i[column] ? 1'b1 : alloc_i[row] ? 1'b0 : older_q[PAIR];
+  always_comb begin
+    for (int row = 0; row < WIDTH; row++) begin
+      for (int column = row + 1; column < WIDTH; column++) begin
+        older_d[pair(row, column)] = alloc_i[column] ? 1'b1 :
+            alloc_i[row] ? 1'b0 : older_q[pair(row, column)];
+      end
     end
   end
 
@@ -46,23 +49,25 @@ module dkt_age_matrix #(
   end
 
   // a slot wins when every other requester is younger
-  for (genvar row = 0; row < WIDTH; row++) begin : g_select_row
-    logic [WIDTH-1:0] beats;
-
-    for (genvar column = 0; column < WIDTH; column++) begin : g_select_column
-      if (column == row) begin : g_self
-        assign beats[column] = req_i[row];
-      end else if (row < column) begin : g_upper
-        assign beats[column] = !req_i[column] || older_q[pair(row, column)];
-      end else begin : g_lower
-        assign beats[column] = !req_i[column] || !older_q[pair(column, row)];
+  always_comb begin
+    for (int row = 0; row < WIDTH; row++) begin
+      for (int column = 0; column < WIDTH; column++) begin
+        if (column == row) begin
+          beats[row][column] = req_i[row];
+        end else if (row < column) begin
+          beats[row][column] = !req_i[column] || older_q[pair(row, column)];
+        end else begin
+          beats[row][column] = !req_i[column] || !older_q[pair(column, row)];
+        end
       end
     end
+  end
 
+  for (genvar row = 0; row < WIDTH; row++) begin : g_row
     dkt_all_done #(
       .WIDTH(WIDTH)
     ) u_row (
-      .in_i  (beats),
+      .in_i  (beats[row]),
       .done_o(oldest_o[row])
     );
   end
@@ -75,17 +80,19 @@ module dkt_age_matrix #(
   );
 
   // one-hot to binary
-  for (genvar bit_index = 0; bit_index < INDEX_W; bit_index++) begin : g_index
-    logic [WIDTH-1:0] select;
-
-    for (genvar slot = 0; slot < WIDTH; slot++) begin : g_slot
-      assign select[slot] = oldest_o[slot] & (((slot >> bit_index) & 1) == 1);
+  always_comb begin
+    for (int bit_index = 0; bit_index < INDEX_W; bit_index++) begin
+      for (int slot = 0; slot < WIDTH; slot++) begin
+        select[bit_index][slot] = oldest_o[slot] & slot[bit_index];
+      end
     end
+  end
 
+  for (genvar bit_index = 0; bit_index < INDEX_W; bit_index++) begin : g_index
     dkt_any_match #(
       .WIDTH(WIDTH)
     ) u_any (
-      .in_i (select),
+      .in_i (select[bit_index]),
       .any_o(index_o[bit_index])
     );
   end

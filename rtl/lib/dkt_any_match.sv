@@ -12,13 +12,13 @@ module dkt_any_match #(
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
     logic [(PADDED>>level)-1:0] node;
 
-    for (genvar index = 0; index < (PADDED >> level); index++) begin : g_node
-      if (level > 0) begin : g_or
-        assign node[index] = g_level[level-1].node[2*index] | g_level[level-1].node[2*index+1];
-      end else if (index < WIDTH) begin : g_leaf
-        assign node[index] = in_i[index];
-      end else begin : g_pad
-        assign node[index] = 1'b0;
+    if (level == 0) begin : g_leaf
+      assign node = PADDED'(in_i);
+    end else begin : g_node
+      always_comb begin
+        for (int index = 0; index < (PADDED >> level); index++) begin
+          node[index] = g_level[level-1].node[2*index] | g_level[level-1].node[2*index+1];
+        end
       end
     end
   end

@@ -9,6 +9,7 @@ module dkt_find_first #(
 );
 
   logic [WIDTH-1:0] covered;
+  logic [INDEX_W-1:0][WIDTH-1:0] select;
 
   if (WIDTH < 2) begin : g_width_check
     $error("dkt_find_first needs WIDTH >= 2");
@@ -25,17 +26,19 @@ module dkt_find_first #(
   assign found_o = covered[WIDTH-1];
 
   // one-hot to binary
-  for (genvar bit_index = 0; bit_index < INDEX_W; bit_index++) begin : g_index
-    logic [WIDTH-1:0] select;
-
-    for (genvar slot = 0; slot < WIDTH; slot++) begin : g_slot
-      assign select[slot] = grant_o[slot] & (((slot >> bit_index) & 1) == 1);
+  always_comb begin
+    for (int bit_index = 0; bit_index < INDEX_W; bit_index++) begin
+      for (int slot = 0; slot < WIDTH; slot++) begin
+        select[bit_index][slot] = grant_o[slot] & slot[bit_index];
+      end
     end
+  end
 
+  for (genvar bit_index = 0; bit_index < INDEX_W; bit_index++) begin : g_index
     dkt_any_match #(
       .WIDTH(WIDTH)
     ) u_any (
-      .in_i (select),
+      .in_i (select[bit_index]),
       .any_o(index_o[bit_index])
     );
   end

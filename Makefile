@@ -1,0 +1,48 @@
+BUILD_DIR ?= build
+UNIT ?=
+TEST ?=
+TEST_TIMEOUT ?= 600
+VERIBLE_FLAGS = --port_declarations_indentation=indent --named_port_indentation=indent \
+  --named_parameter_indentation=indent --formal_parameters_indentation=indent
+SV_SOURCES = $(shell find rtl dv syn -name '*.sv' -o -name '*.svh' 2>/dev/null)
+
+.PHONY: help lint elab test model mutants format format-check
+
+help:
+	@echo "make lint          Verilator -Wall and slang on rtl/*.f (rtl/dkt_top.f required) and rtl/lib"
+	@echo "make elab          Yosys read_slang of rtl/dkt_top.f, no latch, loop, undriven or multiple driver"
+	@echo "make test          build every dv/unit/<unit>/ and dv/tb/ once and run the lines of its tests file"
+	@echo "                   UNIT=dv/unit/<unit> or UNIT=dv/tb selects one directory, TEST=<name or glob> a test"
+	@echo "make model         rumur on dv/rumur/*.m, five minutes each"
+	@echo "make mutants       the enabled rows of dv/mutants/table.tsv, each on a copy of the tree"
+	@echo "make format        verible-verilog-format in place, format-check only reports"
+	@echo "BUILD_DIR=$(BUILD_DIR) holds every output"
+	@echo
+	@echo "A test directory holds files.f (Verilator options and sources, paths from the repository"
+	@echo "root), top module tb_<unit> (tb_top in dv/tb) and tests, one '<name> <seed> [plusargs]' a line."
+	@echo "A test passes when it exits 0 and prints TEST PASSED and no line starting %Error or ERROR."
+	@echo "dv/known_issues.txt lists '<dir>/<test> <reason>'; such a test still runs but cannot fail make test."
+	@echo "scripts/draw_mutants draws the mutant table once (--add N appends). A row runs in make mutants"
+	@echo "once its test column holds <dir>/<test> and its enabled column reads yes."
+
+lint:
+	scripts/lint $(BUILD_DIR)
+
+elab:
+	scripts/elab $(BUILD_DIR) rtl/dkt_top.f
+
+test:
+	scripts/run_tests --build-dir $(BUILD_DIR) --timeout $(TEST_TIMEOUT) \
+	  $(if $(UNIT),--unit $(UNIT)) $(if $(TEST),--test '$(TEST)')
+
+model:
+	scripts/model $(BUILD_DIR)
+
+mutants:
+	scripts/run_mutants --build-dir $(BUILD_DIR) --timeout $(TEST_TIMEOUT)
+
+format:
+	verible-verilog-format $(VERIBLE_FLAGS) --inplace $(SV_SOURCES)
+
+format-check:
+	verible-verilog-format $(VERIBLE_FLAGS) --inplace --verify $(SV_SOURCES)
