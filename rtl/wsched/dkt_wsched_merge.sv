@@ -1,0 +1,235 @@
+`include "dkt_assert.svh"
+
+module dkt_wsched_merge
+  import dkt_pkg::*;
+  import dkt_wsched_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input logic active_i,
+
+  // lanes
+  input  logic      [MISS_LANES-1:0] miss_valid_i,
+  output logic      [MISS_LANES-1:0] miss_ready_o,
+  input  miss_req_t [MISS_LANES-1:0] miss_i,
+
+  // records
+  input logic      [  NUM_WALKERS-1:0] walker_attachable_i,
+  input miss_key_t [  NUM_WALKERS-1:0] walker_key_i,
+  input logic      [PENDING_DEPTH-1:0] pending_valid_i,
+  input miss_key_t [PENDING_DEPTH-1:0] pending_key_i,
+
+  // placement of every accepted lane
+  output slot_owner_t [MISS_LANES-1:0]                    owner_o,
+  output logic        [MISS_LANES-1:0][PENDING_DEPTH-1:0] alloc_o
+);
+
+  miss_key_t [MISS_LANES-1:0] lane_key;
+  logic [MISS_LANES-1:0] walker_found;
+  logic [MISS_LANES-1:0][WALKER_W-1:0] walker_index;
+  logic [MISS_LANES-1:0] pending_found;
+  logic [MISS_LANES-1:0][PENDING_W-1:0] pending_index;
+  logic [MISS_LANES-1:0] peer_found;
+  logic [MISS_LANES-1:0][LANE_W-1:0] peer_index;
+  logic [MISS_LANES-1:0] record_hit;
+  logic [MISS_LANES-1:0] leader;
+  logic [MISS_LANES-1:0][LANE_W-1:0] place;
+  logic [MISS_LANES-1:0] leader_ok;
+  logic [MISS_LANES-1:0] follower_ok;
+  logic [MISS_LANES-1:0][PENDING_W-1:0] alloc_index;
+  logic [MISS_LANES-1:0][PENDING_DEPTH-1:0] alloc_grant;
+  logic [MISS_LANES-1:0][PENDING_DEPTH-1:0] free_grant;
+  logic [MISS_LANES-1:0][PENDING_W-1:0] free_index;
+  logic [MISS_LANES-1:0] free_found;
+  logic [MISS_LANES-1:0][LANE_W-1:0] position;
+  logic [MISS_LANES-1:0] refused;
+  logic [MISS_LANES-1:0] refused_in_order;
+  logic [LANE_W-1:0] refused_index;
+  logic refused_found;
+  logic [LANE_W-1:0] first_lane_d;
+  logic [LANE_W-1:0] first_lane_q;
+
+  // the rotating order wraps lane numbers
+  if ((MISS_LANES & (MISS_LANES - 1)) != 0) begin : g_lanes_check
+    $error("dkt_wsched_merge needs a power-of-two MISS_LANES");
+  end
+
+  // key compare against walkers, pending entries and lower lanes
+  for (genvar lane = 0; lane < MISS_LANES; lane++) begin : g_lane
+    logic [NUM_WALKERS-1:0] walker_match;
+    logic [PENDING_DEPTH-1:0] pending_match;
+    logic [MISS_LANES-1:0] peer_match;
+
+    assign lane_key[lane] = '{ctx_idx: miss_i[lane].ctx_idx, vpn: miss_i[lane].vpn};
+
+    for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_walker
+      assign walker_match[walker] = walker_attachable_i[walker]
+                                  && walker_key_i[walker] == lane_key[lane];
+    end
+
+    for (genvar entry = 0; entry < PENDING_DEPTH; entry++) begin : g_entry
+      assign pending_match[entry] = pending_valid_i[entry]
+                                  && pending_key_i[entry] == lane_key[lane];
+    end
+
+    for (genvar peer = 0; peer < MISS_LANES; peer++) begin : g_peer
+      if (peer < lane) begin : g_lower
+        assign peer_match[peer] = miss_valid_i[peer] && lane_key[peer] == lane_key[lane];
+      end else begin : g_upper
+        assign peer_match[peer] = 1'b0;
+      end
+    end
+
+    // only the index of each first match is used
+    /* verilator lint_off PINCONNECTEMPTY */
+    dkt_find_first #(
+      .WIDTH(NUM_WALKERS)
+    ) u_walker_first (
+      .req_i  (walker_match),
+      .grant_o(),
+      .index_o(walker_index[lane]),
+      .found_o(walker_found[lane])
+    );
+
+    dkt_find_first #(
+      .WIDTH(PENDING_DEPTH)
+    ) u_pending_first (
+      .req_i  (pending_match),
+      .grant_o(),
+      .index_o(pending_index[lane]),
+      .found_o(pending_found[lane])
+    );
+
+    // a lower lane with the same key leads, the lowest one creates the entry
+    dkt_find_first #(
+      .WIDTH(MISS_LANES)
+    ) u_peer_first (
+      .req_i  (peer_match),
+      .grant_o(),
+      .index_o(peer_index[lane]),
+      .found_o(peer_found[lane])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign record_hit[lane] = walker_found[lane] || pending_found[lane];
+    assign leader[lane] = miss_valid_i[lane] && !record_hit[lane] && !peer_found[lane];
+  end
+
+  // free entries in index order, one per possible leader
+  for (genvar order = 0; order < MISS_LANES; order++) begin : g_free
+    logic [PENDING_DEPTH-1:0] remaining;
+    logic [PENDING_DEPTH-1:0] grant;
+
+    if (order == 0) begin : g_first
+      assign remaining = ~pending_valid_i;
+    end else begin : g_next
+      assign remaining = g_free[order-1].remaining & ~g_free[order-1].grant;
+    end
+
+    assign free_grant[order] = grant;
+
+    dkt_find_first #(
+      .WIDTH(PENDING_DEPTH)
+    ) u_free_first (
+      .req_i  (remaining),
+      .grant_o(grant),
+      .index_o(free_index[order]),
+      .found_o(free_found[order])
+    );
+  end
+
+  // lanes are served in a rotating order, and the n-th valid lane in that
+  // order may take the n-th free entry. Counting valid lanes rather than
+  // leaders keeps the key compare out of the entry select.
+  for (genvar lane = 0; lane < MISS_LANES; lane++) begin : g_position
+    assign position[lane] = LANE_W'(lane) - first_lane_q;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < MISS_LANES; lane++) begin
+      place[lane] = '0;
+      for (int peer = 0; peer < MISS_LANES; peer++) begin
+        if (peer != lane && position[peer] < position[lane]) begin
+          place[lane] = place[lane] + LANE_W'(miss_valid_i[peer]);
+        end
+      end
+    end
+  end
+
+  // the first leader refused an entry goes first in the next cycle, so a
+  // waiting miss is passed by at most MISS_LANES-1 others
+  assign refused = leader & ~leader_ok;
+
+  always_comb begin
+    refused_in_order = '0;
+    for (int lane = 0; lane < MISS_LANES; lane++) begin
+      refused_in_order[position[lane]] = refused[lane];
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  dkt_find_first #(
+    .WIDTH(MISS_LANES)
+  ) u_refused_first (
+    .req_i  (refused_in_order),
+    .grant_o(),
+    .index_o(refused_index),
+    .found_o(refused_found)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign first_lane_d = refused_found ? first_lane_q + refused_index : first_lane_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_lane_q <= '0;
+    end else begin
+      first_lane_q <= first_lane_d;
+    end
+  end
+
+  for (genvar lane = 0; lane < MISS_LANES; lane++) begin : g_place
+    assign leader_ok[lane] = free_found[place[lane]];
+    assign alloc_index[lane] = free_index[place[lane]];
+    assign alloc_grant[lane] = free_grant[place[lane]];
+    assign follower_ok[lane] = leader_ok[peer_index[lane]];
+
+    assign miss_ready_o[lane] = active_i && miss_valid_i[lane]
+                              && (record_hit[lane]
+                                  || (peer_found[lane] ? follower_ok[lane] : leader_ok[lane]));
+
+    assign alloc_o[lane] = miss_ready_o[lane] && leader[lane] ? alloc_grant[lane] : '0;
+
+    always_comb begin
+      if (walker_found[lane]) begin
+        owner_o[lane] = slot_owner_t'{pending: 1'b0, index: RECORD_W'(walker_index[lane])};
+      end else if (pending_found[lane]) begin
+        owner_o[lane] = slot_owner_t'{pending: 1'b1, index: RECORD_W'(pending_index[lane])};
+      end else if (peer_found[lane]) begin
+        owner_o[lane] = slot_owner_t'{
+            pending: 1'b1,
+            index: RECORD_W'(alloc_index[peer_index[lane]])
+        };
+      end else begin
+        owner_o[lane] = slot_owner_t'{pending: 1'b1, index: RECORD_W'(alloc_index[lane])};
+      end
+    end
+  end
+
+  // invariants
+  for (genvar lane = 0; lane < MISS_LANES; lane++) begin : g_check
+    logic follows;
+
+    assign follows = miss_ready_o[lane] && peer_found[lane] && !record_hit[lane];
+
+    `DKT_ASSERT(FollowerLeads,
+                follows |-> leader[peer_index[lane]] && miss_ready_o[peer_index[lane]])
+    `DKT_ASSERT(AllocIntoFree, (alloc_o[lane] & pending_valid_i) == '0)
+    `DKT_ASSERT_ONEHOT0(AllocOneHot, alloc_o[lane])
+
+    for (genvar other = lane + 1; other < MISS_LANES; other++) begin : g_pair
+      `DKT_ASSERT(AllocDistinct, (alloc_o[lane] & alloc_o[other]) == '0)
+    end
+  end
+
+endmodule
