@@ -10,3 +10,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/dkt_ram_sp.sv" -match "*'wide_rdata'*"
 
 // The ASAP7 macro models are kept in one file, and their names are fixed by the PDK.
 lint_off -rule DECLFILENAME -file "*/fakeram_models.sv"
+
+// The package also carries the constants that only the testbench and the
+// register header use, such as the response codes and the unused AXI encodings.
+lint_off -rule UNUSEDPARAM -file "*/rtl/dkt_pkg.sv"

@@ -1,0 +1,119 @@
+`include "dkt_assert.svh"
+
+module dkt_ctx_epochs
+  import dkt_pkg::*;
+#(
+  parameter  int ENTRIES = 64,
+  localparam int IDX_W   = $clog2(ENTRIES)
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // fill note carrying an epoch value
+  input  logic               note_valid_i,
+  input  logic [  IDX_W-1:0] note_idx_i,
+  input  logic [EPOCH_W-1:0] note_epoch_i,
+  output logic               note_current_o,
+
+  // advance request of the second fence stage
+  input  logic [ENTRIES-1:0] cand_i,
+  input  logic               apply_i,
+  output logic               block_o,
+  output logic [ENTRIES-1:0] advance_o,
+  output logic [ENTRIES-1:0] advance_ok_o,
+
+  // sweep
+  input  logic sweep_start_i,
+  input  logic sweep_done_i,
+  output logic half_o,
+
+  output logic [ENTRIES-1:0][EPOCH_W-1:0] epoch_o
+);
+
+  logic [ENTRIES-1:0][EPOCH_W-1:0] epoch_q;
+  logic [ENTRIES-1:0][EPOCH_W-1:0] floor_q;
+  logic [ENTRIES-1:0][EPOCH_W-1:0] snapshot_q;
+  logic [ENTRIES-1:0] used_d;
+  logic [ENTRIES-1:0] used_q;
+  logic [ENTRIES-1:0] advanced_q;
+  logic [ENTRIES-1:0] note_hit;
+  logic [ENTRIES-1:0] used_now;
+  logic [ENTRIES-1:0] must_advance;
+  logic [ENTRIES-1:0] at_floor;
+  logic [ENTRIES-1:0] floor_block;
+  logic [ENTRIES-1:0] half_used;
+  logic [ENTRIES-1:0] on_floor;
+
+  // fill note
+  assign note_current_o = note_valid_i && epoch_q[note_idx_i] == note_epoch_i;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    logic [EPOCH_W-1:0] window;
+
+    assign note_hit[entry] = note_current_o && note_idx_i == IDX_W'(entry);
+
+    // A fill accepted in the same cycle as the advance carries the old value
+    // into the array, so it must count as a use of that value.
+    assign used_now[entry] = used_q[entry] || note_hit[entry];
+    assign must_advance[entry] = cand_i[entry] && used_now[entry];
+    assign at_floor[entry] = epoch_q[entry] + EPOCH_W'(1) == floor_q[entry];
+    assign floor_block[entry] = must_advance[entry] && at_floor[entry];
+    assign advance_o[entry] = must_advance[entry] && apply_i;
+    assign advance_ok_o[entry] = !(used_q[entry] && at_floor[entry]);
+    assign used_d[entry] = used_now[entry] && !advance_o[entry];
+
+    assign window = epoch_q[entry] - floor_q[entry];
+    assign half_used[entry] = window[EPOCH_W-1];
+    assign on_floor[entry] = epoch_q[entry] == floor_q[entry];
+  end
+
+  dkt_any_match #(
+    .WIDTH(ENTRIES)
+  ) u_block (
+    .in_i (floor_block),
+    .any_o(block_o)
+  );
+
+  dkt_any_match #(
+    .WIDTH(ENTRIES)
+  ) u_half (
+    .in_i (half_used),
+    .any_o(half_o)
+  );
+
+  // epoch, used and window registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q    <= '0;
+      floor_q    <= '0;
+      snapshot_q <= '0;
+      used_q     <= '0;
+      advanced_q <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (advance_o[entry]) begin
+          epoch_q[entry] <= epoch_q[entry] + EPOCH_W'(1);
+        end
+      end
+
+      if (sweep_start_i) begin
+        snapshot_q <= epoch_q;
+      end
+
+      if (sweep_done_i) begin
+        floor_q <= snapshot_q;
+      end
+
+      used_q     <= used_d;
+      advanced_q <= advance_o;
+    end
+  end
+
+  assign epoch_o = epoch_q;
+
+  `DKT_ASSERT(NoAdvanceOntoFloor, (advanced_q & on_floor) == '0)
+  `DKT_ASSERT(ApplyOnlyUnblocked, !(apply_i && block_o))
+  `DKT_ASSERT_KNOWN(NoteValidKnown, note_valid_i)
+  `DKT_ASSERT_KNOWN(CandKnown, cand_i)
+
+endmodule

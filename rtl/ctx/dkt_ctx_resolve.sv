@@ -1,0 +1,448 @@
+`include "dkt_assert.svh"
+
+module dkt_ctx_resolve
+  import dkt_pkg::*;
+  import dkt_ctx_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // slices
+  input  logic      [NUM_CORES-1:0] resolve_valid_i,
+  output logic      [NUM_CORES-1:0] resolve_ready_o,
+  input  ctx_key_t  [NUM_CORES-1:0] resolve_key_i,
+  output logic      [NUM_CORES-1:0] resolve_done_o,
+  output ctx_bind_t                 resolve_bind_o,
+
+  // tables
+  input  vmid_key_t   [VMID_ENTRIES-1:0] vmid_key_i,
+  input  logic        [VMID_ENTRIES-1:0] vmid_valid_i,
+  input  ctx_entry_t  [ CTX_ENTRIES-1:0] ctx_entry_i,
+  input  logic        [ CTX_ENTRIES-1:0] ctx_valid_i,
+  output vmid_write_t                    vmid_write_o,
+  output ctx_write_t                     ctx_write_o,
+
+  // victim choice
+  input logic [VMID_ENTRIES-1:0] vmid_pinned_i,
+  input logic [ CTX_ENTRIES-1:0] ctx_pinned_i,
+  input logic [VMID_ENTRIES-1:0] vmid_advance_ok_i,
+  input logic [ CTX_ENTRIES-1:0] ctx_advance_ok_i,
+
+  // eviction through the second fence stage
+  input  logic       op_slot_free_i,
+  output evict_req_t evict_o,
+  input  logic       evict_applied_i,
+  input  logic       evict_blocked_i,
+  output logic       evict_wait_o
+);
+
+  // arbitration
+  logic [NUM_CORES-1:0] grant;
+  logic [CORE_W-1:0] grant_idx;
+  logic grant_found;
+  logic accept;
+  logic take;
+
+  // search stage
+  logic m_valid_q;
+  logic [CORE_W-1:0] m_slice_q;
+  ctx_key_t m_key_q;
+  logic m_advance;
+  vmid_key_t m_vmid_key;
+  ctx_raw_key_t m_ctx_key;
+  logic [VMID_ENTRIES-1:0] m_vmid_match;
+  logic [VMID_IDX_W-1:0] m_vmid_idx;
+  logic m_vmid_hit;
+  logic [CTX_ENTRIES-1:0] m_ctx_raw;
+
+  // resolve stage
+  resolve_state_e r_state_d;
+  resolve_state_e r_state_q;
+  logic [CORE_W-1:0] r_slice_q;
+  ctx_key_t r_key_q;
+  logic r_vmid_hit_q;
+  logic [VMID_IDX_W-1:0] r_vmid_idx_d;
+  logic [VMID_IDX_W-1:0] r_vmid_idx_q;
+  logic r_vmid_new_d;
+  logic r_vmid_new_q;
+  logic [CTX_IDX_W-1:0] r_ctx_idx_d;
+  logic [CTX_IDX_W-1:0] r_ctx_idx_q;
+  logic [CTX_ENTRIES-1:0] r_ctx_raw_q;
+  vmid_key_t r_vmid_key;
+  ctx_raw_key_t r_ctx_key;
+  logic [CTX_ENTRIES-1:0] ctx_hit_vec;
+  logic [CTX_IDX_W-1:0] ctx_hit_idx;
+  logic ctx_hit;
+  logic lookup_hit;
+  logic complete;
+  ctx_bind_t bind_d;
+
+  // free entries and victims
+  logic [VMID_IDX_W-1:0] vmid_free_idx;
+  logic vmid_free;
+  logic [CTX_IDX_W-1:0] ctx_free_idx;
+  logic ctx_free;
+  logic [VMID_ENTRIES-1:0] vmid_hold;
+  logic [CTX_ENTRIES-1:0] ctx_hold;
+  logic [VMID_ENTRIES-1:0] vmid_eligible;
+  logic [CTX_ENTRIES-1:0] ctx_eligible;
+  logic [VMID_IDX_W-1:0] vmid_victim_idx;
+  logic vmid_victim_found;
+  logic [CTX_IDX_W-1:0] ctx_victim_idx;
+  logic ctx_victim_found;
+  logic vmid_evict_issue;
+  logic ctx_evict_issue;
+
+  // Only the index of each selection is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [VMID_ENTRIES-1:0] m_vmid_grant;
+  logic [CTX_ENTRIES-1:0] ctx_hit_grant;
+  logic [VMID_ENTRIES-1:0] vmid_free_grant;
+  logic [CTX_ENTRIES-1:0] ctx_free_grant;
+  logic [VMID_ENTRIES-1:0] vmid_victim_grant;
+  logic [CTX_ENTRIES-1:0] ctx_victim_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // answer and bind history
+  logic [NUM_CORES-1:0] done_q;
+  ctx_bind_t bind_q;
+  logic [BIND_HOLD-1:0] hold_valid_q;
+  ctx_bind_t [BIND_HOLD-1:0] hold_bind_q;
+
+  // arbitration
+  dkt_rr_arb #(
+    .WIDTH(NUM_CORES)
+  ) u_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (resolve_valid_i),
+    .advance_i(accept),
+    .grant_o  (grant),
+    .index_o  (grant_idx),
+    .found_o  (grant_found)
+  );
+
+  assign accept = !m_valid_q || m_advance;
+  assign take = grant_found && accept;
+  assign resolve_ready_o = rst_ni && accept ? grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_valid_q <= 1'b0;
+    end else if (take) begin
+      m_valid_q <= 1'b1;
+    end else if (m_advance) begin
+      m_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      m_slice_q <= grant_idx;
+      m_key_q   <= resolve_key_i[grant_idx];
+    end
+  end
+
+  // cam search
+  assign m_vmid_key = vmid_key_of(m_key_q.virt, m_key_q.g_atp);
+  assign m_ctx_key  = ctx_raw_key_of(m_key_q.virt, m_key_q.vs_atp, m_key_q.g_atp);
+
+  for (genvar entry = 0; entry < VMID_ENTRIES; entry++) begin : g_vmid_search
+    assign m_vmid_match[entry] = vmid_valid_i[entry] && vmid_key_i[entry] == m_vmid_key;
+  end
+
+  for (genvar entry = 0; entry < CTX_ENTRIES; entry++) begin : g_ctx_search
+    assign m_ctx_raw[entry] = ctx_valid_i[entry] && ctx_entry_i[entry].key == m_ctx_key;
+  end
+
+  dkt_find_first #(
+    .WIDTH(VMID_ENTRIES)
+  ) u_vmid_hit (
+    .req_i  (m_vmid_match),
+    .grant_o(m_vmid_grant),
+    .index_o(m_vmid_idx),
+    .found_o(m_vmid_hit)
+  );
+
+  // context hit under the vmid entry found by the search
+  for (genvar entry = 0; entry < CTX_ENTRIES; entry++) begin : g_ctx_hit
+    assign ctx_hit_vec[entry] = r_vmid_hit_q && r_ctx_raw_q[entry]
+                             && ctx_entry_i[entry].vmid_idx == r_vmid_idx_q;
+  end
+
+  dkt_find_first #(
+    .WIDTH(CTX_ENTRIES)
+  ) u_ctx_hit (
+    .req_i  (ctx_hit_vec),
+    .grant_o(ctx_hit_grant),
+    .index_o(ctx_hit_idx),
+    .found_o(ctx_hit)
+  );
+
+  // free entries
+  dkt_find_first #(
+    .WIDTH(VMID_ENTRIES)
+  ) u_vmid_free (
+    .req_i  (~vmid_valid_i),
+    .grant_o(vmid_free_grant),
+    .index_o(vmid_free_idx),
+    .found_o(vmid_free)
+  );
+
+  dkt_find_first #(
+    .WIDTH(CTX_ENTRIES)
+  ) u_ctx_free (
+    .req_i  (~ctx_valid_i),
+    .grant_o(ctx_free_grant),
+    .index_o(ctx_free_idx),
+    .found_o(ctx_free)
+  );
+
+  // recent binds stay pinned until the slice reference is visible
+  for (genvar entry = 0; entry < VMID_ENTRIES; entry++) begin : g_vmid_hold
+    logic [BIND_HOLD-1:0] hit;
+
+    for (genvar age = 0; age < BIND_HOLD; age++) begin : g_age
+      assign hit[age] = hold_valid_q[age] && hold_bind_q[age].vmid_idx == VMID_IDX_W'(entry);
+    end
+
+    assign vmid_hold[entry] = |hit;
+  end
+
+  for (genvar entry = 0; entry < CTX_ENTRIES; entry++) begin : g_ctx_hold
+    logic [BIND_HOLD-1:0] hit;
+
+    for (genvar age = 0; age < BIND_HOLD; age++) begin : g_age
+      assign hit[age] = hold_valid_q[age] && hold_bind_q[age].ctx_idx == CTX_IDX_W'(entry);
+    end
+
+    assign ctx_hold[entry] = |hit;
+  end
+
+  // victims
+  assign vmid_eligible = vmid_valid_i & ~vmid_pinned_i & ~vmid_hold & vmid_advance_ok_i;
+  assign ctx_eligible  = ctx_valid_i & ~ctx_pinned_i & ~ctx_hold & ctx_advance_ok_i;
+
+  dkt_rr_arb #(
+    .WIDTH(VMID_ENTRIES)
+  ) u_vmid_victim (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (vmid_eligible),
+    .advance_i(vmid_evict_issue),
+    .grant_o  (vmid_victim_grant),
+    .index_o  (vmid_victim_idx),
+    .found_o  (vmid_victim_found)
+  );
+
+  dkt_rr_arb #(
+    .WIDTH(CTX_ENTRIES)
+  ) u_ctx_victim (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (ctx_eligible),
+    .advance_i(ctx_evict_issue),
+    .grant_o  (ctx_victim_grant),
+    .index_o  (ctx_victim_idx),
+    .found_o  (ctx_victim_found)
+  );
+
+  assign vmid_evict_issue = r_state_q == RES_VMID_EVICT && op_slot_free_i && vmid_victim_found;
+  assign ctx_evict_issue  = r_state_q == RES_CTX_EVICT && op_slot_free_i && ctx_victim_found;
+
+  always_comb begin
+    evict_o = '0;
+    evict_o.valid = vmid_evict_issue || ctx_evict_issue;
+    evict_o.vmid = vmid_evict_issue;
+    evict_o.vmid_idx = vmid_victim_idx;
+    evict_o.ctx_idx = ctx_victim_idx;
+  end
+
+  assign evict_wait_o = (r_state_q == RES_VMID_EVICT && !vmid_victim_found)
+                     || (r_state_q == RES_CTX_EVICT && !ctx_victim_found);
+
+  // resolve sequence
+  assign r_vmid_key = vmid_key_of(r_key_q.virt, r_key_q.g_atp);
+  assign r_ctx_key = ctx_raw_key_of(r_key_q.virt, r_key_q.vs_atp, r_key_q.g_atp);
+  assign lookup_hit = r_state_q == RES_LOOKUP && r_vmid_hit_q && ctx_hit;
+
+  // A table write makes the search of the following resolve stale, so it
+  // moves on only past an idle stage or a plain hit and searches again.
+  assign m_advance = m_valid_q && (r_state_q == RES_IDLE || lookup_hit);
+
+  always_comb begin
+    r_state_d = r_state_q;
+    r_vmid_idx_d = r_vmid_idx_q;
+    r_vmid_new_d = r_vmid_new_q;
+    r_ctx_idx_d = r_ctx_idx_q;
+    complete = 1'b0;
+    bind_d.vmid_idx = r_vmid_idx_q;
+    bind_d.ctx_idx = ctx_free_idx;
+    vmid_write_o = '0;
+    vmid_write_o.idx = r_vmid_idx_q;
+    vmid_write_o.key = r_vmid_key;
+    ctx_write_o = '0;
+    ctx_write_o.idx = ctx_free_idx;
+    ctx_write_o.entry.key = r_ctx_key;
+    ctx_write_o.entry.vmid_idx = r_vmid_idx_q;
+
+    unique case (r_state_q)
+      RES_LOOKUP: begin
+        if (r_vmid_hit_q && ctx_hit) begin
+          complete = 1'b1;
+          bind_d.ctx_idx = ctx_hit_idx;
+        end else if (r_vmid_hit_q) begin
+          if (ctx_free) begin
+            complete = 1'b1;
+            ctx_write_o.valid = 1'b1;
+          end else begin
+            r_state_d = RES_CTX_EVICT;
+          end
+        end else if (vmid_free && ctx_free) begin
+          complete = 1'b1;
+          bind_d.vmid_idx = vmid_free_idx;
+          vmid_write_o.valid = 1'b1;
+          vmid_write_o.idx = vmid_free_idx;
+          ctx_write_o.valid = 1'b1;
+          ctx_write_o.entry.vmid_idx = vmid_free_idx;
+        end else if (vmid_free) begin
+          // the vmid entry is written together with the context victim
+          r_vmid_idx_d = vmid_free_idx;
+          r_vmid_new_d = 1'b1;
+          r_state_d = RES_CTX_EVICT;
+        end else begin
+          r_state_d = RES_VMID_EVICT;
+        end
+      end
+
+      RES_VMID_EVICT: begin
+        if (vmid_evict_issue) begin
+          r_vmid_idx_d = vmid_victim_idx;
+          r_state_d = RES_VMID_WAIT;
+        end
+      end
+
+      RES_VMID_WAIT: begin
+        if (evict_applied_i) begin
+          vmid_write_o.valid = 1'b1;
+          r_state_d = RES_CTX;
+        end else if (evict_blocked_i) begin
+          r_state_d = RES_VMID_EVICT;
+        end
+      end
+
+      RES_CTX: begin
+        if (ctx_free) begin
+          complete = 1'b1;
+          ctx_write_o.valid = 1'b1;
+        end else begin
+          r_state_d = RES_CTX_EVICT;
+        end
+      end
+
+      RES_CTX_EVICT: begin
+        if (ctx_evict_issue) begin
+          r_ctx_idx_d = ctx_victim_idx;
+          r_state_d   = RES_CTX_WAIT;
+        end
+      end
+
+      RES_CTX_WAIT: begin
+        if (evict_applied_i) begin
+          complete = 1'b1;
+          bind_d.ctx_idx = r_ctx_idx_q;
+          ctx_write_o.valid = 1'b1;
+          ctx_write_o.idx = r_ctx_idx_q;
+          vmid_write_o.valid = r_vmid_new_q;
+        end else if (evict_blocked_i) begin
+          r_state_d = RES_CTX_EVICT;
+        end
+      end
+
+      default: ;
+    endcase
+
+    if (complete) begin
+      r_state_d = RES_IDLE;
+    end
+
+    if (m_advance) begin
+      r_state_d = RES_LOOKUP;
+      r_vmid_idx_d = m_vmid_idx;
+      r_vmid_new_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_state_q <= RES_IDLE;
+      r_vmid_new_q <= 1'b0;
+      done_q <= '0;
+      hold_valid_q <= '0;
+    end else begin
+      r_state_q <= r_state_d;
+      r_vmid_new_q <= r_vmid_new_d;
+      done_q <= complete ? NUM_CORES'(1) << r_slice_q : '0;
+      hold_valid_q <= {hold_valid_q[BIND_HOLD-2:0], complete};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_advance) begin
+      r_slice_q <= m_slice_q;
+      r_key_q <= m_key_q;
+      r_vmid_hit_q <= m_vmid_hit;
+      r_ctx_raw_q <= m_ctx_raw;
+    end
+
+    r_vmid_idx_q <= r_vmid_idx_d;
+    r_ctx_idx_q  <= r_ctx_idx_d;
+
+    if (complete) begin
+      bind_q <= bind_d;
+    end
+
+    hold_bind_q <= {hold_bind_q[BIND_HOLD-2:0], bind_d};
+  end
+
+  assign resolve_done_o = done_q;
+  assign resolve_bind_o = bind_q;
+
+  `DKT_ASSERT_ONEHOT0(ReadyOneHot, resolve_ready_o)
+  `DKT_ASSERT(ReadyOnlyWhenValid, (resolve_ready_o & ~resolve_valid_i) == '0)
+  `DKT_ASSERT_ONEHOT0(DoneOneHot, resolve_done_o)
+  `DKT_ASSERT_ONEHOT0(VmidSearchOneHit, m_vmid_match)
+  `DKT_ASSERT(CtxLookupOneHit, r_state_q != RES_LOOKUP || $onehot0(ctx_hit_vec))
+  `DKT_ASSERT(VmidEvictOnlyWhenFull, !(evict_o.valid && evict_o.vmid) || !vmid_free)
+  `DKT_ASSERT(CtxEvictOnlyWhenFull, !(evict_o.valid && !evict_o.vmid) || !ctx_free)
+  `DKT_ASSERT(EvictOnFreeSlot, !evict_o.valid || op_slot_free_i)
+  `DKT_ASSERT(
+      EvictOutcomeOnlyWhenWaiting,
+      !(evict_applied_i || evict_blocked_i) || r_state_q inside {RES_VMID_WAIT, RES_CTX_WAIT})
+  `DKT_ASSERT(
+      EvictOutcomeExclusive,
+      !(r_state_q inside {RES_VMID_WAIT, RES_CTX_WAIT}) || (evict_applied_i != evict_blocked_i))
+  `DKT_ASSERT(VmidVictimUnpinned,
+              !vmid_evict_issue || !vmid_pinned_i[vmid_victim_idx] && !vmid_hold[vmid_victim_idx])
+  `DKT_ASSERT(CtxVictimUnpinned,
+              !ctx_evict_issue || !ctx_pinned_i[ctx_victim_idx] && !ctx_hold[ctx_victim_idx])
+
+`ifndef SYNTHESIS
+  logic [VMID_ENTRIES-1:0] vmid_duplicate;
+  logic [ CTX_ENTRIES-1:0] ctx_duplicate;
+
+  for (genvar entry = 0; entry < VMID_ENTRIES; entry++) begin : g_vmid_unique
+    assign vmid_duplicate[entry] = vmid_valid_i[entry] && vmid_key_i[entry] == vmid_write_o.key
+                                && vmid_write_o.idx != VMID_IDX_W'(entry);
+  end
+
+  for (genvar entry = 0; entry < CTX_ENTRIES; entry++) begin : g_ctx_unique
+    assign ctx_duplicate[entry] = ctx_valid_i[entry] && ctx_entry_i[entry] == ctx_write_o.entry
+                               && ctx_write_o.idx != CTX_IDX_W'(entry);
+  end
+
+  `DKT_ASSERT(VmidKeyUnique, !vmid_write_o.valid || vmid_duplicate == '0)
+  `DKT_ASSERT(CtxKeyUnique, !ctx_write_o.valid || ctx_duplicate == '0)
+`endif
+
+endmodule
