@@ -1,0 +1,1 @@
+rtl/sdn/dkt_sdn.sv
