@@ -1,0 +1,182 @@
+package tb_pkg;
+  import dkt_pkg::*;
+
+  // drive just after the rising edge, sample just before the next one
+  localparam int DRIVE_DELAY = 1;
+  localparam int SAMPLE_DELAY = 8;
+
+  // leaf sizes as the model numbers them
+  localparam int PAGE_4K = 0;
+  localparam int PAGE_64K = 1;
+  localparam int PAGE_2M = 2;
+  localparam int PAGE_1G = 3;
+  localparam int PAGE_512G = 4;
+
+  // model page-table spaces
+  localparam int SPACE_HOST = 0;
+  localparam int SPACE_G = 1;
+  localparam int SPACE_VS = 2;
+
+  // pte bits
+  localparam longint unsigned PTE_VALID = 64'h1;
+  localparam longint unsigned PTE_READ = 64'h2;
+  localparam longint unsigned PTE_WRITE = 64'h4;
+  localparam longint unsigned PTE_EXEC = 64'h8;
+  localparam longint unsigned PTE_USER = 64'h10;
+  localparam longint unsigned PTE_ACCESSED = 64'h40;
+  localparam longint unsigned PTE_DIRTY = 64'h80;
+  localparam longint unsigned PTE_NAPOT = 64'h8000_0000_0000_0000;
+  localparam int PTE_PBMT_LSB = 61;
+  localparam int PTE_PPN_LSB = 10;
+  localparam longint unsigned VS_RWX = PTE_READ | PTE_WRITE | PTE_EXEC | PTE_ACCESSED | PTE_DIRTY;
+  localparam longint unsigned G_RWX = PTE_READ | PTE_WRITE | PTE_EXEC | PTE_USER | PTE_ACCESSED | PTE_DIRTY;
+  localparam longint unsigned NO_ADDRESS = 64'hffff_ffff_ffff_ffff;
+
+  // request and response layouts shared with the model
+  typedef bit [255:0] request_bits_t;
+  typedef bit [191:0] response_bits_t;
+
+  import "DPI-C" function void dkt_dpi_init(
+    input longint seed,
+    input real malformed,
+    input real axi_error
+  );
+  import "DPI-C" function void dkt_dpi_seal();
+  import "DPI-C" function int dkt_dpi_version();
+  import "DPI-C" function int dkt_dpi_space(
+    input int kind,
+    input int mode,
+    input int g_space,
+    input int id
+  );
+  import "DPI-C" function void dkt_dpi_set_pool(
+    input int space,
+    input int size
+  );
+  import "DPI-C" function void dkt_dpi_context(
+    input int space,
+    output request_bits_t bits
+  );
+  import "DPI-C" function int dkt_dpi_map(
+    input int space,
+    input longint va,
+    input longint pa,
+    input int size,
+    input longint attr
+  );
+  import "DPI-C" function longint dkt_dpi_map_random(
+    input int space,
+    input int size,
+    input longint attr
+  );
+  import "DPI-C" function int dkt_dpi_cover(
+    input int space,
+    input longint gva,
+    input int size,
+    input longint attr
+  );
+  import "DPI-C" function longint dkt_dpi_pte_addr(
+    input int space,
+    input longint va,
+    input int level
+  );
+  import "DPI-C" function longint dkt_dpi_table_gpa(
+    input int space,
+    input longint va,
+    input int level
+  );
+  import "DPI-C" function int dkt_dpi_leaf_level(
+    input int space,
+    input longint va
+  );
+  import "DPI-C" function longint dkt_dpi_peek(input longint addr);
+  import "DPI-C" function void dkt_dpi_poke(
+    input longint addr,
+    input longint value
+  );
+  import "DPI-C" function void dkt_dpi_set_error(
+    input longint addr,
+    input int resp
+  );
+  import "DPI-C" function int dkt_dpi_read(
+    input  longint addr,
+    output longint data
+  );
+  import "DPI-C" function void dkt_dpi_translate(
+    input request_bits_t request,
+    input int version,
+    output response_bits_t response
+  );
+  import "DPI-C" function void dkt_dpi_explain(
+    input request_bits_t request,
+    input int version
+  );
+  import "DPI-C" function int dkt_dpi_fence(input request_bits_t request);
+  import "DPI-C" function int dkt_model_self_test();
+  import "DPI-C" function int dkt_dpi_build_world(
+    input int vms,
+    input int maps_per_space,
+    input int pages_per_map
+  );
+  import "DPI-C" function void dkt_dpi_random_request(
+    input int core,
+    output request_bits_t bits
+  );
+
+  `include "tb_support.svh"
+  `include "tb_core_agent.svh"
+  `include "tb_axi_slave.svh"
+  `include "tb_scoreboard.svh"
+  `include "tb_env.svh"
+  `include "tb_test.svh"
+  `include "tb_directed_tests.svh"
+  `include "tb_traffic_tests.svh"
+  `include "tb_measure_tests.svh"
+
+  function automatic tb_test create_test(string name, tb_env env);
+    case (name)
+      "model": begin
+        tb_model_test test = new(env);
+        return test;
+      end
+      "smoke": begin
+        tb_smoke_test test = new(env);
+        return test;
+      end
+      "modes": begin
+        tb_modes_test test = new(env);
+        return test;
+      end
+      "corners": begin
+        tb_corners_test test = new(env);
+        return test;
+      end
+      "merge": begin
+        tb_merge_test test = new(env);
+        return test;
+      end
+      "random": begin
+        tb_random_test test = new(env);
+        return test;
+      end
+      "reset": begin
+        tb_reset_test test = new(env);
+        return test;
+      end
+      "l1_hit_rate": begin
+        tb_l1_hit_rate_test test = new(env);
+        return test;
+      end
+      "l2_hit_latency": begin
+        tb_l2_hit_latency_test test = new(env);
+        return test;
+      end
+      "walk_reads": begin
+        tb_walk_reads_test test = new(env);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage

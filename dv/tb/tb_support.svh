@@ -1,0 +1,171 @@
+class tb_log;
+  static int errors = 0;
+  static int shown_limit = 40;
+
+  static function void error(string message);
+    errors++;
+    if (errors <= shown_limit) $display("ERROR: [%0t] %s", $time, message);
+    else if (errors == shown_limit + 1) $display("ERROR: further errors not shown");
+  endfunction
+
+  static function void info(string message);
+    $display("[%0t] %s", $time, message);
+  endfunction
+
+  static function void measure(string name, string value);
+    $display("MEASURE %s %s", name, value);
+  endfunction
+endclass
+
+// xorshift64*, seeded from +seed so that every run is repeatable
+class tb_random;
+  local longint unsigned state;
+
+  function new(longint unsigned seed);
+    state = seed ^ 64'h9e37_79b9_7f4a_7c15;
+    if (state == 0) state = 1;
+  endfunction
+
+  function longint unsigned next();
+    state ^= state >> 12;
+    state ^= state << 25;
+    state ^= state >> 27;
+    return state * 64'h2545_f491_4f6c_dd1d;
+  endfunction
+
+  function int below(int limit);
+    if (limit <= 0) return 0;
+    return int'(next() % longint'(limit));
+  endfunction
+
+  function bit percent(int value);
+    return below(100) < value;
+  endfunction
+
+  function int range(int low, int high);
+    return low + below(high - low + 1);
+  endfunction
+endclass
+
+class tb_item;
+  core_req_t req;
+  string name;
+  int core;
+  longint accept_cycle;
+  longint valid_cycle;
+  longint stall_mark;
+  int version_low;
+  bit late_reported;
+  bit has_intent;
+  resp_status_e intent;
+  bit answered;
+  core_resp_t resp;
+
+  function new(core_req_t request, string label);
+    req = request;
+    name = label;
+    core = -1;
+    accept_cycle = -1;
+    valid_cycle = -1;
+    stall_mark = 0;
+    version_low = 0;
+    late_reported = 1'b0;
+    has_intent = 1'b0;
+    intent = RESP_OK;
+    answered = 1'b0;
+    resp = '0;
+  endfunction
+
+  function void expect_status(resp_status_e status);
+    has_intent = 1'b1;
+    intent = status;
+  endfunction
+endclass
+
+function automatic request_bits_t pack_request(core_req_t req);
+  request_bits_t bits = '0;
+  bits[63:0] = req.rs1;
+  bits[127:64] = req.satp;
+  bits[191:128] = req.hgatp;
+  bits[193:192] = req.op;
+  bits[195:194] = req.access;
+  bits[211:196] = req.rs2;
+  bits[212] = req.rs1_x0;
+  bits[213] = req.rs2_x0;
+  bits[214] = req.priv_s;
+  bits[215] = req.virt;
+  bits[216] = req.hlvx;
+  bits[217] = req.sum;
+  bits[218] = req.mxr;
+  bits[219] = req.vmxr;
+  return bits;
+endfunction
+
+function automatic core_req_t unpack_request(request_bits_t bits);
+  core_req_t req = '0;
+  req.rs1 = bits[63:0];
+  req.satp = bits[127:64];
+  req.hgatp = bits[191:128];
+  req.op = req_op_e'(bits[193:192]);
+  req.access = access_e'(bits[195:194]);
+  req.rs2 = bits[211:196];
+  req.rs1_x0 = bits[212];
+  req.rs2_x0 = bits[213];
+  req.priv_s = bits[214];
+  req.virt = bits[215];
+  req.hlvx = bits[216];
+  req.sum = bits[217];
+  req.mxr = bits[218];
+  req.vmxr = bits[219];
+  return req;
+endfunction
+
+// expected response at one table version, and the references of a cold walk
+function automatic core_resp_t model_response(core_req_t req, int version, output int refs);
+  response_bits_t bits;
+  core_resp_t resp = '0;
+  dkt_dpi_translate(pack_request(req), version, bits);
+  resp.id = req.id;
+  resp.ppn = bits[PPN_W-1:0];
+  resp.gpa = bits[127:64];
+  resp.status = resp_status_e'(bits[129:128]);
+  resp.cause = bits[134:130];
+  resp.size = page_size_e'(bits[137:135]);
+  resp.perm = bits[141:138];
+  resp.pbmt = bits[143:142];
+  resp.implicit_access = bits[144];
+  refs = int'(bits[159:152]);
+  return resp;
+endfunction
+
+function automatic string describe_request(core_req_t req);
+  return $sformatf(
+      "op %s rs1 %h access %s priv_s %0d virt %0d hlvx %0d sum %0d mxr %0d vmxr %0d satp %h hgatp %h",
+      req.op.name(),
+      req.rs1,
+      req.access.name(),
+      req.priv_s,
+      req.virt,
+      req.hlvx,
+      req.sum,
+      req.mxr,
+      req.vmxr,
+      req.satp,
+      req.hgatp
+  );
+endfunction
+
+function automatic string describe_response(core_resp_t resp);
+  return $sformatf(
+      "id %0d %s cause %0d ppn %h size %s perm %b pbmt %0d gpa %h implicit %0d",
+      resp.id,
+      resp.status.name(),
+      resp.cause,
+      resp.ppn,
+      resp.size.name(),
+      resp.perm,
+      resp.pbmt,
+      resp.gpa,
+      resp.implicit_access
+  );
+endfunction
