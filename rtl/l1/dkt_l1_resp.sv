@@ -1,0 +1,152 @@
+`include "dkt_assert.svh"
+
+module dkt_l1_resp
+  import dkt_pkg::*;
+  import dkt_l1_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // hit pipeline
+    input  logic       pipe_valid_i,
+    input  core_resp_t pipe_resp_i,
+    output logic       pipe_taken_o,
+
+    // miss slots
+    input  logic       [L1_SLOTS-1:0] slot_valid_i,
+    output logic       [L1_SLOTS-1:0] slot_grant_o,
+    output logic                      slot_taken_o,
+    input  core_resp_t                slot_resp_i,
+
+    // fence completions
+    input logic                fence_done_i,
+    input logic [REQ_ID_W-1:0] fence_done_id_i,
+
+    // core response
+    output logic       core_resp_valid_o,
+    input  logic       core_resp_ready_i,
+    output core_resp_t core_resp_o
+);
+
+  logic       [         NUM_REQ_IDS-1:0] fence_pending_d;
+  logic       [         NUM_REQ_IDS-1:0] fence_pending_q;
+  logic       [         NUM_REQ_IDS-1:0] fence_set;
+  logic       [         NUM_REQ_IDS-1:0] pick_grant;
+  logic       [            REQ_ID_W-1:0] pick_index;
+  logic                                  pick_found;
+  logic                                  fence_load;
+  logic                                  fence_taken;
+  logic                                  fence_out_valid_q;
+  logic       [            REQ_ID_W-1:0] fence_out_id_q;
+  core_resp_t                            fence_resp;
+
+  logic       [        RESP_SOURCES-1:0] request;
+  logic       [        RESP_SOURCES-1:0] arb_request;
+  logic       [        RESP_SOURCES-1:0] grant;
+  logic       [$clog2(RESP_SOURCES)-1:0] grant_index;
+  logic       [$clog2(RESP_SOURCES)-1:0] lock_index_q;
+  logic                                  lock_q;
+  logic                                  found;
+  logic                                  taken;
+  logic       [                     2:0] group_select;
+  core_resp_t [                     2:0] group_resp;
+
+  // fence completions wait in a per-id bit vector, the pulse is never refused
+  assign fence_set = fence_done_i ? NUM_REQ_IDS'(1) << fence_done_id_i : '0;
+
+  dkt_find_first #(
+      .WIDTH(NUM_REQ_IDS)
+  ) u_fence_pick (
+      .req_i  (fence_pending_q),
+      .grant_o(pick_grant),
+      .index_o(pick_index),
+      .found_o(pick_found)
+  );
+
+  assign fence_taken = taken && grant[SOURCE_FENCE];
+  assign fence_load = pick_found && (!fence_out_valid_q || fence_taken);
+  assign fence_pending_d = (fence_pending_q & ~(fence_load ? pick_grant : '0)) | fence_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_pending_q   <= '0;
+      fence_out_valid_q <= 1'b0;
+      fence_out_id_q    <= '0;
+    end else begin
+      fence_pending_q <= fence_pending_d;
+      if (fence_load) begin
+        fence_out_valid_q <= 1'b1;
+        fence_out_id_q    <= pick_index;
+      end else if (fence_taken) begin
+        fence_out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    fence_resp = '0;
+    fence_resp.id = fence_out_id_q;
+    fence_resp.status = RESP_OK;
+  end
+
+  // round robin over the sources, held while the core stalls
+  assign request = {fence_out_valid_q, slot_valid_i, pipe_valid_i};
+  assign arb_request = lock_q ? RESP_SOURCES'(1) << lock_index_q : request;
+
+  dkt_rr_arb #(
+      .WIDTH(RESP_SOURCES)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (arb_request),
+      .advance_i(taken),
+      .grant_o  (grant),
+      .index_o  (grant_index),
+      .found_o  (found)
+  );
+
+  assign taken = found && core_resp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q       <= 1'b0;
+      lock_index_q <= '0;
+    end else begin
+      lock_q       <= found && !core_resp_ready_i;
+      lock_index_q <= grant_index;
+    end
+  end
+
+  assign pipe_taken_o  = taken && grant[SOURCE_PIPE];
+  assign slot_grant_o  = grant[SOURCE_SLOT+:L1_SLOTS];
+  assign slot_taken_o  = taken;
+
+  // response select
+  assign group_select  = {grant[SOURCE_FENCE], slot_grant_o != '0, grant[SOURCE_PIPE]};
+  assign group_resp[0] = pipe_resp_i;
+  assign group_resp[1] = slot_resp_i;
+  assign group_resp[2] = fence_resp;
+
+  dkt_l1_onehot_mux #(
+      .data_t(core_resp_t),
+      .COUNT (3)
+  ) u_resp_mux (
+      .select_i(group_select),
+      .data_i  (group_resp),
+      .data_o  (core_resp_o)
+  );
+
+  assign core_resp_valid_o = found;
+
+  `DKT_ASSERT(RespHeld, core_resp_valid_o && !core_resp_ready_i |=> core_resp_valid_o && $stable
+                        (core_resp_o))
+  `DKT_ASSERT(LockedSourceWaits, lock_q |-> request[lock_index_q])
+  `DKT_ASSERT(
+      FenceDoneNew,
+      fence_done_i |-> !fence_pending_q[fence_done_id_i] && !(fence_out_valid_q && fence_out_id_q == fence_done_id_i))
+  `DKT_ASSERT_KNOWN(FenceDoneKnown, fence_done_i)
+  `DKT_ASSERT(FenceDoneIdKnown, fence_done_i |-> !$isunknown(fence_done_id_i))
+  `DKT_ASSERT_KNOWN(RespValidKnown, core_resp_valid_o)
+  `DKT_ASSERT(RespKnown, core_resp_valid_o |-> !$isunknown(core_resp_o))
+
+endmodule
