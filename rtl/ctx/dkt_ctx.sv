@@ -411,6 +411,14 @@ module dkt_ctx
     end
   end
 
+  logic [VMID_ENTRIES-1:0] vmid_rebind;
+
+  always_comb begin
+    for (int entry = 0; entry < VMID_ENTRIES; entry++) begin
+      vmid_rebind[entry] = vmid_write.valid && vmid_write.idx == VMID_IDX_W'(entry);
+    end
+  end
+
   // Rebinding an entry or advancing its epoch clears its size and split
   // bits, and that wins over a note in the same cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -423,11 +431,7 @@ module dkt_ctx
       ctx_split_q  <= '0;
     end else begin
       for (int entry = 0; entry < VMID_ENTRIES; entry++) begin
-        logic rebind;
-
-        rebind = vmid_write.valid && vmid_write.idx == VMID_IDX_W'(entry);
-
-        if (rebind || vs_advance[entry]) begin
+        if (vmid_rebind[entry] || vs_advance[entry]) begin
           vmid_sizes_q[entry] <= '0;
           vs_split_q[entry]   <= 1'b0;
         end else begin
@@ -439,7 +443,7 @@ module dkt_ctx
           end
         end
 
-        if (rebind || g_advance[entry]) begin
+        if (vmid_rebind[entry] || g_advance[entry]) begin
           g_sizes_q[entry] <= '0;
           g_split_q[entry] <= 1'b0;
         end else begin

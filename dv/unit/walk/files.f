@@ -1,0 +1,7 @@
++incdir+rtl/lib
+-f rtl/lib/dkt_lib.f
+rtl/dkt_pkg.sv
+-f rtl/pte/dkt_pte.f
+-f rtl/walk/dkt_walk.f
+dv/unit/walk/tb_walk.vlt
+dv/unit/walk/tb_walk.sv

@@ -1,0 +1,7 @@
++incdir+rtl/lib
++incdir+dv/unit/wc
+-f rtl/lib/dkt_lib.f
+rtl/dkt_pkg.sv
+-f rtl/wc/dkt_wc.f
+dv/unit/wc/tb_wc.vlt
+dv/unit/wc/tb_wc.sv

@@ -1,0 +1,5 @@
+`verilator_config
+
+// The walk caches alone leave most of the shared package constants unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/dkt_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/wc/dkt_gtlb_pkg.sv"

@@ -1,0 +1,645 @@
+`include "dkt_assert.svh"
+
+module dkt_gtlb
+  import dkt_pkg::*;
+  import dkt_wc_pkg::*;
+  import dkt_gtlb_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input  logic         req_valid_i,
+  output logic         req_ready_o,
+  input  gtlb_req_t    req_i,
+  output logic         resp_valid_o,
+  output gtlb_resp_t   resp_o,
+  input  logic         fill_valid_i,
+  output logic         fill_ready_o,
+  input  gtlb_fill_t   fill_i,
+  input  logic         gwc_fill_valid_i,
+  output logic         gwc_fill_ready_o,
+  input  gwc_fill_t    gwc_fill_i,
+  output logic         fill_note_valid_o,
+  output g_fill_note_t fill_note_o,
+
+  input  ctx_state_t ctx_state_i,
+  input  ctx_kill_t  kill_i,
+  input  gpa_probe_t gpa_probe_i,
+  output logic       probe_ready_o,
+  output logic       probe_done_o,
+
+  input  logic                         scrub_valid_i,
+  output logic                         scrub_ready_o,
+  input  logic [$clog2(GTLB_SETS)-1:0] scrub_set_i,
+  input  logic                         scrub_urgent_i
+);
+
+  localparam int unsigned SLOT_INDEX_W = $clog2(LOOKUP_SLOTS);
+  localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1);
+
+  logic alive_q;
+
+  // probe queue
+  logic probe_read;
+  gtlb_set_t probe_set;
+  logic [GPPN_W-1:0] probe_gppn;
+  logic [VMID_ENTRIES-1:0] probe_vmids;
+  logic [VMID_ENTRIES-1:0] hold;
+  logic [1:0][VMID_IDX_W-1:0] query_vmid;
+  logic [1:0][GPPN_W-1:0] query_gppn;
+  logic [1:0][GPPN_W-1:0] query_mask;
+  logic [1:0] query_covered;
+
+  // lookup slots
+  logic [LOOKUP_SLOTS-1:0] slot_valid_d;
+  logic [LOOKUP_SLOTS-1:0] slot_valid_q;
+  logic [LOOKUP_SLOTS-1:0] slot_fresh_d;
+  logic [LOOKUP_SLOTS-1:0] slot_fresh_q;
+  size_mask_t [LOOKUP_SLOTS-1:0] slot_left_d;
+  size_mask_t [LOOKUP_SLOTS-1:0] slot_left_q;
+  gtlb_req_t [LOOKUP_SLOTS-1:0] slot_req_q;
+  logic [LOOKUP_SLOTS-1:0] slot_issuable;
+  logic [LOOKUP_SLOTS-1:0] unused_slot_oldest;
+  logic [SLOT_INDEX_W-1:0] slot_pick;
+  logic slot_found;
+  logic [LOOKUP_SLOTS-1:0] slot_alloc;
+  logic [LOOKUP_SLOTS-1:0] unused_free_grant;
+  logic [SLOT_INDEX_W-1:0] free_slot;
+  logic free_found;
+  logic req_ready_q;
+  logic req_take;
+
+  // lookup issue
+  logic issue_from_slot;
+  logic issue_from_req;
+  logic [VMID_IDX_W-1:0] issue_vmid;
+  logic [GPPN_W-1:0] issue_gppn;
+  size_mask_t issue_sizes;
+  size_mask_t issue_first;
+  logic [NUM_G_SIZES-1:0] unused_issue_grant;
+  logic [1:0] issue_size;
+  logic issue_reads;
+  logic issue_fire;
+  logic [SLOT_INDEX_W-1:0] issue_slot;
+  logic slot_wants_ram;
+  logic req_wants_ram;
+
+  // fill engine
+  fill_state_e fill_state_d;
+  fill_state_e fill_state_q;
+  gtlb_entry_t fill_q;
+  gtlb_entry_t fill_entry;
+  gtlb_set_t fill_set_q;
+  gtlb_way_t fill_way_d;
+  gtlb_way_t fill_way_q;
+  logic fill_take;
+  logic fill_accept;
+  logic fill_fenced;
+  logic fill_request;
+  logic port_doomed_q;
+  logic port_fenced;
+  logic write_commit;
+
+  // arbitration
+  gtlb_op_e op;
+  gtlb_set_t set;
+  logic [AGE_W-1:0] fill_age_q;
+  logic [AGE_W-1:0] lookup_age_q;
+  logic fill_aged;
+  logic lookup_aged;
+  logic guard_used_q;
+  logic guard_open;
+  logic fill_granted;
+
+  // sram and compare stage
+  logic [GTLB_WAYS-1:0] ram_enable;
+  gtlb_entry_t [GTLB_WAYS-1:0] ram_rdata;
+  gtlb_op_e cmp_op_q;
+  gtlb_set_t cmp_set_q;
+  logic look_valid_d;
+  logic look_valid_q;
+  logic [SLOT_INDEX_W-1:0] look_slot_q;
+  logic [1:0] look_size_q;
+  logic look_last_q;
+  logic look_read_q;
+  logic [GTLB_SETS-1:0][GTLB_WAYS-1:0] valid_d;
+  logic [GTLB_SETS-1:0][GTLB_WAYS-1:0] valid_q;
+  gtlb_plru_t [GTLB_SETS-1:0] plru_d;
+  gtlb_plru_t [GTLB_SETS-1:0] plru_q;
+
+  // compare
+  gtlb_req_t look;
+  logic [GTLB_WAYS-1:0] set_valid;
+  logic [GTLB_WAYS-1:0] live;
+  logic [GTLB_WAYS-1:0] hit;
+  logic [GTLB_WAYS-1:0] same_key;
+  logic [GTLB_WAYS-1:0] free;
+  logic [GTLB_WAYS-1:0] clear_mask;
+  logic [GTLB_WAYS-1:0] unused_same_grant;
+  logic [GTLB_WAYS-1:0] unused_hit_grant;
+  logic [GTLB_WAYS-1:0] unused_free_way_grant;
+  gtlb_way_t same_way;
+  gtlb_way_t hit_way;
+  gtlb_way_t free_way;
+  logic same_found;
+  logic hit_found;
+  logic free_way_found;
+  logic look_fenced;
+  logic look_killed;
+  logic look_hit;
+  logic look_respond;
+  gwc_result_t walk_cache;
+  logic resp_valid_q;
+  gtlb_resp_t resp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  dkt_gtlb_probe u_probe (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .probe_i        (gpa_probe_i),
+    .g_sizes_i      (ctx_state_i.g_sizes),
+    .ready_o        (probe_ready_o),
+    .done_o         (probe_done_o),
+    .read_valid_o   (probe_read),
+    .read_set_o     (probe_set),
+    .read_taken_i   (op == OP_PROBE),
+    .head_gppn_o    (probe_gppn),
+    .head_vmids_o   (probe_vmids),
+    .hold_o         (hold),
+    .query_vmid_i   (query_vmid),
+    .query_gppn_i   (query_gppn),
+    .query_mask_i   (query_mask),
+    .query_covered_o(query_covered)
+  );
+
+  // fills met by a queued or arriving probe are dropped
+  assign query_vmid[0] = fill_i.vmid_idx;
+  assign query_gppn[0] = fill_i.gppn;
+  assign query_mask[0] = g_size_mask(fill_i.size[1:0]);
+  assign query_vmid[1] = gwc_fill_i.vmid_idx;
+  assign query_gppn[1] = gwc_fill_i.gppn;
+  assign query_mask[1] = level_mask(gwc_fill_i.level);
+
+  assign gwc_fill_ready_o = alive_q;
+
+  dkt_gwc u_gwc (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .search_vmid_i(look.vmid_idx),
+    .search_gppn_i(look.gppn),
+    .search_o     (walk_cache),
+    .fill_valid_i (gwc_fill_valid_i && gwc_fill_ready_o),
+    .fill_i       (gwc_fill_i),
+    .fill_drop_i  (query_covered[1]),
+    .ctx_state_i  (ctx_state_i),
+    .kill_i       (kill_i),
+    .gpa_probe_i  (gpa_probe_i)
+  );
+
+  // lookup slots, oldest first
+  always_comb begin
+    for (int slot = 0; slot < LOOKUP_SLOTS; slot++) begin
+      slot_issuable[slot] = slot_valid_q[slot] && !hold[slot_req_q[slot].vmid_idx]
+                         && (slot_fresh_q[slot] || slot_left_q[slot] != '0);
+    end
+  end
+
+  dkt_age_matrix #(
+    .WIDTH(LOOKUP_SLOTS)
+  ) u_slot_age (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .alloc_i (slot_alloc),
+    .req_i   (slot_issuable),
+    .oldest_o(unused_slot_oldest),
+    .found_o (slot_found),
+    .index_o (slot_pick)
+  );
+
+  dkt_find_first #(
+    .WIDTH(LOOKUP_SLOTS)
+  ) u_free_slot (
+    .req_i  (~slot_valid_q),
+    .grant_o(unused_free_grant),
+    .index_o(free_slot),
+    .found_o(free_found)
+  );
+
+  assign req_ready_o = req_ready_q;
+  assign req_take = req_valid_i && req_ready_o;
+  assign slot_alloc = req_take ? LOOKUP_SLOTS'(1) << free_slot : '0;
+
+  // A waiting slot goes ahead of a new request, which issues in its handshake cycle only
+  // when no slot is ready to read.
+  assign issue_from_slot = slot_found;
+  assign issue_from_req = !slot_found && req_take && !hold[req_i.vmid_idx];
+  assign issue_vmid = issue_from_slot ? slot_req_q[slot_pick].vmid_idx : req_i.vmid_idx;
+  assign issue_gppn = issue_from_slot ? slot_req_q[slot_pick].gppn : req_i.gppn;
+  assign issue_slot = issue_from_slot ? slot_pick : free_slot;
+  assign issue_sizes = issue_from_slot && !slot_fresh_q[slot_pick] ? slot_left_q[slot_pick] :
+      ctx_state_i.g_sizes[issue_vmid];
+
+  dkt_find_first #(
+    .WIDTH(NUM_G_SIZES)
+  ) u_issue_size (
+    .req_i  (issue_sizes),
+    .grant_o(unused_issue_grant),
+    .index_o(issue_size),
+    .found_o(issue_reads)
+  );
+
+  assign issue_first = size_mask_t'(1) << issue_size;
+  assign slot_wants_ram = issue_from_slot && issue_reads;
+  assign req_wants_ram = issue_from_req && issue_reads;
+
+  // a lookup with no size to read still passes the compare stage for the walk cache
+  assign issue_fire = (issue_from_slot || issue_from_req) && (!issue_reads || op == OP_LOOKUP);
+
+  // fill engine
+  assign fill_ready_o = alive_q && fill_state_q == FILL_IDLE;
+  assign fill_take = fill_valid_i && fill_ready_o;
+  assign fill_note_valid_o = fill_take;
+  assign fill_note_o = '{vmid_idx: fill_i.vmid_idx, size: fill_i.size, g_epoch: fill_i.g_epoch};
+
+  assign port_fenced = kill_i.valid && kill_i.g_stage && kill_i.vmid_mask[fill_i.vmid_idx]
+                    || query_covered[0];
+  assign fill_accept = fill_take && !port_fenced && !port_doomed_q
+                    && fill_i.g_epoch == ctx_state_i.g_epoch[fill_i.vmid_idx];
+
+  always_comb begin
+    fill_entry.vmid_idx = fill_i.vmid_idx;
+    fill_entry.g_epoch = fill_i.g_epoch;
+    fill_entry.size = fill_i.size[1:0];
+    fill_entry.gppn = fill_i.gppn & g_size_mask(fill_i.size[1:0]);
+    fill_entry.ppn = fill_i.ppn;
+    fill_entry.perm = fill_i.perm;
+    fill_entry.pbmt = fill_i.pbmt;
+  end
+
+  // a kill or arriving probe dooms a fill at any stage, the write included
+  assign fill_fenced = kill_i.valid && kill_i.g_stage && kill_i.vmid_mask[fill_q.vmid_idx]
+                    || gpa_probe_i.valid && gpa_probe_i.vmid_mask[fill_q.vmid_idx]
+                    && g_leaf_contains(fill_q.gppn, fill_q.size, gpa_probe_i.gppn);
+  assign fill_request = fill_state_q == FILL_READ || fill_state_q == FILL_WRITE;
+  assign write_commit = op == OP_FILL_WRITE && !fill_fenced
+                     && fill_q.g_epoch == ctx_state_i.g_epoch[fill_q.vmid_idx];
+
+  always_comb begin
+    fill_state_d = fill_state_q;
+    unique case (fill_state_q)
+      FILL_IDLE: begin
+        if (fill_accept) begin
+          fill_state_d = FILL_READ;
+        end
+      end
+      FILL_READ: begin
+        if (fill_fenced) begin
+          fill_state_d = FILL_IDLE;
+        end else if (op == OP_FILL_READ) begin
+          fill_state_d = FILL_CHECK;
+        end
+      end
+      FILL_CHECK: begin
+        fill_state_d = fill_fenced ? FILL_IDLE : FILL_WRITE;
+      end
+      default: begin
+        if (fill_fenced || op == OP_FILL_WRITE) begin
+          fill_state_d = FILL_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_state_q  <= FILL_IDLE;
+      port_doomed_q <= 1'b0;
+    end else begin
+      fill_state_q  <= fill_state_d;
+      port_doomed_q <= fill_valid_i && !fill_take && (port_doomed_q || port_fenced);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_accept) begin
+      fill_q <= fill_entry;
+      fill_set_q <= gtlb_set_of(fill_entry.gppn, fill_entry.size);
+    end
+    if (fill_state_q == FILL_CHECK) begin
+      fill_way_q <= fill_way_d;
+    end
+  end
+
+  // A fill or lookup that has waited AGE_LIMIT cycles takes the next ram cycle ahead of
+  // probes. The guard then stays shut for a cycle, so probes keep at least half the ram
+  // and a stream of address fences cannot starve the walkers.
+  assign guard_open = !guard_used_q;
+  assign fill_aged = fill_request && fill_age_q >= AGE_W'(AGE_LIMIT);
+  assign lookup_aged = slot_wants_ram && lookup_age_q >= AGE_W'(AGE_LIMIT);
+
+  // an idle cycle is one that no lookup wants, a new request included
+  assign scrub_ready_o = alive_q && !(guard_open && (fill_aged || lookup_aged)) && !probe_read
+                      && !fill_request && (scrub_urgent_i || !slot_wants_ram && !req_take);
+
+  always_comb begin
+    op = OP_IDLE;
+    if (guard_open && fill_aged) begin
+      op = fill_state_q == FILL_WRITE ? OP_FILL_WRITE : OP_FILL_READ;
+    end else if (guard_open && lookup_aged) begin
+      op = OP_LOOKUP;
+    end else if (probe_read) begin
+      op = OP_PROBE;
+    end else if (fill_request) begin
+      op = fill_state_q == FILL_WRITE ? OP_FILL_WRITE : OP_FILL_READ;
+    end else if (scrub_valid_i && scrub_ready_o) begin
+      op = OP_SCRUB;
+    end else if (slot_wants_ram || req_wants_ram) begin
+      op = OP_LOOKUP;
+    end
+  end
+
+  assign fill_granted = op == OP_FILL_READ || op == OP_FILL_WRITE;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_age_q <= '0;
+      lookup_age_q <= '0;
+      guard_used_q <= 1'b0;
+    end else begin
+      guard_used_q <= guard_open && (fill_aged || lookup_aged);
+      if (!fill_request || fill_granted) begin
+        fill_age_q <= '0;
+      end else if (fill_age_q != '1) begin
+        fill_age_q <= fill_age_q + 1'b1;
+      end
+      if (!slot_wants_ram || op == OP_LOOKUP) begin
+        lookup_age_q <= '0;
+      end else if (lookup_age_q != '1) begin
+        lookup_age_q <= lookup_age_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    unique case (op)
+      OP_PROBE: set = probe_set;
+      OP_FILL_READ, OP_FILL_WRITE: set = fill_set_q;
+      OP_LOOKUP: set = gtlb_set_of(issue_gppn, issue_size);
+      OP_SCRUB: set = gtlb_set_t'(scrub_set_i);
+      default: set = '0;
+    endcase
+  end
+
+  // one ram per way, so a fill writes exactly one of them
+  for (genvar way = 0; way < GTLB_WAYS; way++) begin : g_way
+    assign ram_enable[way] = (op != OP_IDLE && op != OP_FILL_WRITE)
+                          || (write_commit && fill_way_q == gtlb_way_t'(way));
+
+    dkt_ram_sp #(
+      .DATA_W($bits(gtlb_entry_t)),
+      .DEPTH (GTLB_SETS)
+    ) u_ram (
+      .clk_i  (clk_i),
+      .en_i   (ram_enable[way]),
+      .we_i   (op == OP_FILL_WRITE),
+      .addr_i (set),
+      .wdata_i(fill_q),
+      .rdata_o(ram_rdata[way])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_op_q <= OP_IDLE;
+      look_valid_q <= 1'b0;
+    end else begin
+      cmp_op_q <= op == OP_FILL_WRITE ? OP_IDLE : op;
+      look_valid_q <= look_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cmp_set_q <= set;
+    if (issue_fire) begin
+      look_slot_q <= issue_slot;
+      look_size_q <= issue_size;
+      look_last_q <= (issue_sizes & ~issue_first) == '0;
+      look_read_q <= issue_reads;
+    end
+  end
+
+  // way compare, one cycle after the read
+  assign look = slot_req_q[look_slot_q];
+  assign set_valid = valid_q[cmp_set_q];
+
+  always_comb begin
+    for (int way = 0; way < GTLB_WAYS; way++) begin
+      logic [VMID_IDX_W-1:0] vmid_idx;
+      logic [1:0] size;
+      logic [GPPN_W-1:0] gppn;
+      logic current;
+
+      vmid_idx = ram_rdata[way].vmid_idx;
+      size = ram_rdata[way].size;
+      gppn = ram_rdata[way].gppn;
+      current = ram_rdata[way].g_epoch == ctx_state_i.g_epoch[vmid_idx];
+      live[way] = set_valid[way] && current;
+
+      hit[way] = cmp_op_q == OP_LOOKUP && live[way] && vmid_idx == look.vmid_idx
+              && size == look_size_q && g_leaf_contains(gppn, size, look.gppn);
+
+      same_key[way] = live[way] && vmid_idx == fill_q.vmid_idx && size == fill_q.size
+                   && gppn == fill_q.gppn;
+      free[way] = !live[way];
+
+      unique case (cmp_op_q)
+        OP_PROBE: begin
+          clear_mask[way] = set_valid[way] && probe_vmids[vmid_idx]
+                         && g_leaf_contains(gppn, size, probe_gppn);
+        end
+        OP_SCRUB: clear_mask[way] = set_valid[way] && !current;
+        default:  clear_mask[way] = 1'b0;
+      endcase
+    end
+  end
+
+  dkt_find_first #(
+    .WIDTH(GTLB_WAYS)
+  ) u_hit_way (
+    .req_i  (hit),
+    .grant_o(unused_hit_grant),
+    .index_o(hit_way),
+    .found_o(hit_found)
+  );
+
+  // fill victim: the live way of the same key, then an invalid or dead way, then plru
+  dkt_find_first #(
+    .WIDTH(GTLB_WAYS)
+  ) u_same_way (
+    .req_i  (same_key),
+    .grant_o(unused_same_grant),
+    .index_o(same_way),
+    .found_o(same_found)
+  );
+
+  dkt_find_first #(
+    .WIDTH(GTLB_WAYS)
+  ) u_free_way (
+    .req_i  (free),
+    .grant_o(unused_free_way_grant),
+    .index_o(free_way),
+    .found_o(free_way_found)
+  );
+
+  assign fill_way_d = same_found ? same_way : free_way_found ? free_way :
+      plru_victim(plru_q[cmp_set_q]);
+
+  // A compare of a vmid whose probe has arrived is thrown away, because the probe may not
+  // have cleared that set yet. The slot reads the size again once the probe has finished.
+  assign look_fenced = gpa_probe_i.valid && gpa_probe_i.vmid_mask[look.vmid_idx]
+                    || hold[look.vmid_idx];
+  assign look_killed = kill_i.valid && kill_i.g_stage && kill_i.vmid_mask[look.vmid_idx];
+  assign look_hit = hit_found && !look_killed;
+  assign look_respond = look_valid_q && !look_fenced && (look_hit || look_last_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_valid_q <= 1'b0;
+      resp_q <= '0;
+    end else begin
+      resp_valid_q <= look_respond;
+      if (look_respond) begin
+        resp_q.walker <= look.walker;
+        resp_q.leaf_hit <= look_hit;
+        resp_q.ppn <= look_hit ? g_leaf_page(ram_rdata[hit_way].ppn, look_size_q, look.gppn) : '0;
+        resp_q.size <= look_hit ? page_size_e'({1'b0, look_size_q}) : SIZE_4K;
+        resp_q.perm <= look_hit ? ram_rdata[hit_way].perm : '0;
+        resp_q.pbmt <= look_hit ? ram_rdata[hit_way].pbmt : '0;
+        resp_q.table_hit <= walk_cache.hit;
+        resp_q.table_level <= walk_cache.level;
+        resp_q.table_ppn <= walk_cache.table_ppn;
+      end
+    end
+  end
+
+  assign resp_valid_o = resp_valid_q;
+  assign resp_o = resp_q;
+
+  // slot bookkeeping; the compare result wins over an issue of the same slot
+  always_comb begin
+    slot_valid_d = slot_valid_q;
+    slot_fresh_d = slot_fresh_q;
+    slot_left_d  = slot_left_q;
+    look_valid_d = issue_fire;
+
+    if (req_take) begin
+      slot_valid_d[free_slot] = 1'b1;
+      slot_fresh_d[free_slot] = 1'b1;
+      slot_left_d[free_slot]  = '0;
+    end
+
+    if (issue_fire) begin
+      slot_fresh_d[issue_slot] = 1'b0;
+      slot_left_d[issue_slot]  = issue_sizes & ~issue_first;
+    end
+
+    // a compare thrown away by a probe gives its size back to the slot
+    if (look_valid_q && look_fenced) begin
+      if (look_read_q) begin
+        slot_left_d[look_slot_q][look_size_q] = 1'b1;
+      end else begin
+        slot_fresh_d[look_slot_q] = 1'b1;
+      end
+    end
+
+    if (look_respond) begin
+      slot_valid_d[look_slot_q] = 1'b0;
+      if (issue_fire && issue_slot == look_slot_q) begin
+        look_valid_d = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+      slot_fresh_q <= '0;
+      slot_left_q  <= '0;
+      req_ready_q  <= 1'b0;
+    end else begin
+      slot_valid_q <= slot_valid_d;
+      slot_fresh_q <= slot_fresh_d;
+      slot_left_q  <= slot_left_d;
+      req_ready_q  <= slot_valid_d != '1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_take) begin
+      slot_req_q[free_slot] <= req_i;
+    end
+  end
+
+  // valid flops and plru; a fill written at the edge of a clear of the same way wins,
+  // because the clear was decided on the old contents
+  always_comb begin
+    valid_d = valid_q;
+    plru_d  = plru_q;
+
+    valid_d[cmp_set_q] = valid_q[cmp_set_q] & ~clear_mask;
+    if (write_commit) begin
+      valid_d[fill_set_q][fill_way_q] = 1'b1;
+    end
+
+    if (look_valid_q && look_hit) begin
+      plru_d[cmp_set_q] = plru_touch(plru_q[cmp_set_q], hit_way);
+    end
+    if (write_commit) begin
+      plru_d[fill_set_q] = plru_touch(plru_d[fill_set_q], fill_way_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      plru_q  <= '0;
+    end else begin
+      valid_q <= valid_d;
+      plru_q  <= plru_d;
+    end
+  end
+
+  // handshakes and ordering
+  `DKT_ASSERT(ScrubTakenWhenGranted, (scrub_valid_i && scrub_ready_o) == (op == OP_SCRUB))
+  `DKT_ASSERT(LookupOnlyWithSlot, !look_valid_q || slot_valid_q[look_slot_q])
+  `DKT_ASSERT(ReadyMeansFreeSlot, !req_ready_o || free_found)
+  `DKT_ASSERT(LookupComparesItsRead, !(look_valid_q && look_read_q) || cmp_op_q == OP_LOOKUP)
+  `DKT_ASSERT(FillCheckAfterRead, fill_state_q != FILL_CHECK || cmp_op_q == OP_FILL_READ)
+  `DKT_ASSERT(HeldNotAnswered, !look_respond || !hold[look.vmid_idx])
+  `DKT_ASSERT(FillSizeNative, !fill_valid_i || fill_i.size inside {SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G})
+  `DKT_ASSERT(FillHeld, !($past(fill_valid_i && !fill_ready_o)) || fill_valid_i && $stable(fill_i))
+
+  // one live entry per set and key
+  `DKT_ASSERT_ONEHOT0(OneHitPerSet, hit)
+  `DKT_ASSERT(OneEntryPerKey, cmp_op_q != OP_FILL_READ || $onehot0(same_key))
+
+  // known inputs and outputs
+  `DKT_ASSERT_KNOWN(ValidInKnown, {req_valid_i, fill_valid_i, gwc_fill_valid_i, scrub_valid_i})
+  `DKT_ASSERT_KNOWN(PulseInKnown, {kill_i.valid, gpa_probe_i.valid, scrub_urgent_i})
+  `DKT_ASSERT(ReqKnown, !req_valid_i || !$isunknown(req_i))
+  `DKT_ASSERT(FillKnown, !fill_valid_i || !$isunknown(fill_i))
+  `DKT_ASSERT(ScrubSetKnown, !scrub_valid_i || !$isunknown(scrub_set_i))
+  `DKT_ASSERT_KNOWN(ReadyKnown, {req_ready_o, fill_ready_o, gwc_fill_ready_o, scrub_ready_o,
+                                 probe_ready_o})
+  `DKT_ASSERT_KNOWN(PulseOutKnown, {resp_valid_o, fill_note_valid_o, probe_done_o})
+  `DKT_ASSERT(RespKnown, !resp_valid_o || !$isunknown(resp_o))
+  `DKT_ASSERT(NoteKnown, !fill_note_valid_o || !$isunknown(fill_note_o))
+
+endmodule
