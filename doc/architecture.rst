@@ -175,3 +175,136 @@ Scrub (dkt_scrub to dkt_l2, dkt_gtlb, dkt_ctx)
    reads it in an idle cycle, or ahead of lookups when ``scrub_urgent`` is
    high, and clears the valid bit of every way whose epochs are not current
    within SCRUB_LATENCY cycles.
+
+Lookup pipeline
+---------------
+
+A slice takes one request per cycle. The table gives the cycles of one
+request counted from its handshake, at zero contention and with its context
+already current in the slice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Cycle
+     - L1 hit
+     - L1 miss, L2 hit
+   * - 0
+     - request handshake
+     - request handshake
+   * - 1
+     - context compare, tag compare
+     - context compare, tag compare
+   * - 2
+     - permission check, response valid
+     - miss slot allocated, L2 request registered
+   * - 3
+     -
+     - L2 handshake, bank arbitration, SRAM address
+   * - 4
+     -
+     - SRAM data registered
+   * - 5
+     -
+     - tag and epoch compare, way select, response pulse to the slice
+   * - 6
+     -
+     - result in the slot, permission check
+   * - 7
+     -
+     - response valid, L1 fill
+
+A context switch adds the resolve, which answers three cycles after its
+handshake when no eviction is needed. Each L1 entry records the V bit of the
+current-context register it was filled under, and rebinding a register drops
+the non-global entries of that V (its global ones too when the VMID changes),
+so the array only ever holds entries of the slice's two current contexts and
+kills and probes are decoded per register rather than per entry.
+
+Fence pipeline
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Action
+   * - t
+     - Fence handshake with the rotating grant of dkt_sdn.
+   * - t+1
+     - Decoded command in dkt_ctx, both CAMs searched, match lines
+       registered.
+   * - t+2
+     - Status (applied or blocked), kill and probes valid. At the closing
+       edge epochs load their next value, flop arrays clear, walkers are
+       poisoned and miss slots take their no-fill bits.
+   * - t+3
+     - First lookup compare that sees the fence. SRAM probes start.
+
+A blocked fence is parked in dkt_sdn and retried 16 cycles later, ahead of
+nothing but in rotation with the slices. A fill note that arrives in t+2
+counts toward the used bit of the epoch it carries, so a fill accepted in that
+cycle is killed by the advance.
+
+RAMs and flops
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Organisation
+     - Storage
+   * - L2 bank (four)
+     - 128 sets by 8 ways, one RAM per way of 122 bits
+     - dkt_ram_sp, ASAP7 macros
+   * - G-TLB
+     - 128 sets by 4 ways, one RAM per way
+     - dkt_ram_sp, ASAP7 macros
+   * - L1 slice (eight), 1G array, VS walk cache, G walk cache, context
+       tables, valid bits of every RAM
+     - 64, 32, 64, 32, 64 plus 128 entries
+     - flops
+
+Epochs and floors
+-----------------
+
+Every epoch register has a used bit, a floor and a sweep snapshot. The used
+bit is set by a fill note carrying the current value and cleared when the
+epoch advances, and a fence on a register whose used bit is clear kills and
+poisons without advancing. An advance that would make the epoch equal to its
+floor blocks the fence. dkt_scrub copies every epoch into its snapshot when a
+sweep starts and loads every floor from it when the sweep ends, about 256
+cycles later when the arrays are idle. The scrubber turns urgent, and takes
+bank cycles ahead of lookups, while any window is half used or an eviction
+waits.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Budget
+     - Where it is set
+   * - L1 hit
+     - 2 cycles
+     - slice stages 1 and 2
+   * - L1 miss, L2 hit
+     - 8 cycles (7 used)
+     - lookup pipeline above
+   * - Context fence
+     - 2 cycles
+     - fence pipeline above
+   * - Cold nested 4K walk
+     - 24 reads
+     - 5 reads per VS level, 4 for the final page
+   * - Warm walk
+     - 1 read
+     - VS walk cache gives the leaf table, G-TLB the final page
+   * - Clock
+     - 2.6 ns at the ASAP7 slow corner
+     - syn/constraint.sdc

@@ -25,7 +25,7 @@ not pass, says so in the last column.
      - high
      - No-fill bit per miss slot, set by any fence covering the slot while it
        is outstanding. A clear wins over a refill on the same edge.
-     - open
+     - Fix in the RTL (L1 no-fill bits). The top-level fence sweep is not written yet.
    * - 2
      - 512 hfence.gvma gpa fences on one VMID exhaust the 8-bit epoch window
        and stall the whole fence unit, so other VMs miss their bounds.
@@ -34,14 +34,14 @@ not pass, says so in the last column.
        with its current value reached an SRAM array. Only the fence on an
        exhausted register stalls. The scrubber sweeps the banks and the G-TLB
        in parallel and turns urgent at half window.
-     - open
+     - dv/unit/ctx burst512 and starved pass. The top-level burst and wrap tests are not written yet.
    * - 3
      - All three native sizes present and their bank bits equal, so the three
        probes share a bank and the hit answers in cycle 9.
      - high
      - Fixed bank permutation: 2M bank from a hash, 64K bank the 2M bank XOR
        {VA[16], 1}, 4K bank the 64K or 2M bank XOR 2 by VA[12].
-     - open
+     - dv/tb l2_hit_latency passes (7 cycles at every size).
    * - 4
      - Resolve, two CAMs in series, epoch increment, floor compare and the
        flash clear in one cycle come to about 3.8 ns against 2.6 ns.
@@ -49,14 +49,14 @@ not pass, says so in the last column.
      - Tables keyed by raw values, both CAMs searched in parallel in t+1 with
        registered match lines, precomputed next epochs loaded in t+2. A slice
        takes a fence only with the fence unit's grant.
-     - open
+     - Fix in the RTL. dv/unit/ctx fence_kinds checks status and masks at exactly t+2. No synthesis run and no top-level fence latency test yet.
    * - 5
      - A broadcast fence from a leaf instance took effect locally only after
        its round trip through the root.
      - high
      - The origin applies its broadcast fence at once. The apply that comes
        back only counts toward its ack.
-     - open
+     - Not built: the shootdown tree is not in the RTL yet.
    * - 6
      - A VS 2M leaf over G 4K pages is fenced at its base. Probes at the 4K
        combined size leave the other 4K entries of the 2M page live.
@@ -64,7 +64,7 @@ not pass, says so in the last column.
      - Combined entries record their VS leaf size and flop arrays probe at
        it. An L2 fill of a split entry sets a split bit, and an address fence
        that meets it is escalated to an epoch advance.
-     - open
+     - Fix in the RTL (VS leaf size in entries, split bits). dv/unit/ctx split passes. The top-level fence tests are not written yet.
    * - 7
      - A poisoned walk went on reading tables after its fence retired and
        returned a mix of old and new table contents.
@@ -72,14 +72,14 @@ not pass, says so in the last column.
      - Poison restarts the walk from the root after its outstanding read is
        drained. Only a walk poisoned after its last read answers, and it
        fills nothing.
-     - open
+     - dv/unit/walk poison passes (poison at every step, restart, no fill). The top-level test with a rewritten table is not written yet.
    * - 8
      - A loop of address fences keeps two banks busy with probes, so fills and
        lookups to them never win.
      - medium
      - Age guard in bank arbitration: a fill or lookup that waited 8 cycles
        takes the next bank cycle.
-     - open
+     - Fix in the RTL (L2 age guard). No committed test yet.
    * - 9
      - Four misses to one page on consecutive cycles send four L2 lookups and
        leave the page in several L1 entries.
@@ -87,51 +87,51 @@ not pass, says so in the last column.
      - A miss on the page of an outstanding slot is a secondary with no L2
        lookup. A refill is dropped when the page is present. One-hot hit
        assertion.
-     - open
+     - Fix in the RTL and the one-hot assertion runs in every top-level test. dv/tb merge checks the responses, not yet the single L2 lookup.
    * - 10
      - A copy loop alternating V=1 and V=0 accesses resolves its context on
        every request.
      - medium
      - Two current-context registers per slice, selected by V.
-     - open
+     - dv/tb l1_hit_rate passes (8.00 lookups per cycle with V alternating).
    * - R1
      - An address fence for the base of a 2M page misses a slot whose L2 hit
        on an inner 4K page is in flight, so the old 2M entry enters the L1.
      - high
      - An address fence sets the no-fill bit of every outstanding slot of the
        fenced contexts, whatever its address.
-     - open
+     - Fix in the RTL (L1 slots). No committed test yet.
    * - R2
      - A request made after a context fence merges into a miss slot that
        still returns the old translation.
      - high
      - A slot with its no-fill bit set accepts no secondaries.
-     - open
+     - Fix in the RTL (L1 slots). No committed test yet.
    * - R3
      - A remote instance acks a broadcast fence while a covered old result is
        still waiting for its core, which accepts it after the fence retired.
      - high
      - Before an instance acks, covered results not yet presented are looked
        up again, and covered responses already valid must be accepted.
-     - open
+     - Not built. The rule is in the interface specification.
    * - R4
      - Two harts use ASID 0 with different page tables and share
        translations, because the context key had no root.
      - high
      - The root PPNs are part of the context and VMID keys. Fences ignore
        them.
-     - open
+     - Fix in the RTL (context keys). No committed test with two roots under one ASID yet.
    * - R5
      - After hfence.gvma with an address, a restarted walk uses the G-TLB
        entry before the probe has removed it.
      - high
      - G-TLB and G walk-cache lookups of the fenced VMID are held from the
        epoch advance until the probe has finished.
-     - open
+     - dv/unit/wc probe_hold passes.
    * - R6
      - One core fencing every 500 cycles keeps restarting another core's
        960-cycle walk, which never answers.
      - medium
      - After a set number of restarts of one walk, covering fences are held
        at the core ports until that walk ends.
-     - open
+     - Not built. The rule is in the design review only.

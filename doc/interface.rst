@@ -175,8 +175,8 @@ carries only ``id`` and RESP_OK, every other field is zero.
 
 Responses of one core may return in any order and are matched by id. A core
 may hold ``core_resp_ready_i`` low for any time. A request is answered exactly
-once. While the core accepts responses and memory answers every read within M
-cycles, a translation is answered within 4 x 24 x (M + 8) + 256 cycles, plus
+once. While every core accepts responses and memory answers every read within M
+cycles of its address handshake, a translation is answered within 4 x 24 x (M + 8) + 256 cycles, plus
 one walk time of 24 x (M + 8) cycles for every fence covering it that takes
 effect while it is being walked.
 
@@ -201,6 +201,12 @@ bit 47 for Sv48, otherwise the answer is a page fault. When the VS stage is
 bare and the G stage is active, ``rs1`` is the guest-physical address, and
 bits 63:41 for Sv39x4 or 63:50 for Sv48x4 must be zero, otherwise the answer
 is a guest-page fault with ``gpa = rs1``.
+
+The ASID and root PPN of a bare satp or vsatp, and the VMID and root PPN of
+a bare hgatp, are ignored. The G bit of a G-stage entry is ignored. HLVX is
+only presented with ``virt`` set and ``access`` ACC_LOAD. Software must keep
+the 16 entries of a 64 KiB Svnapot range identical, including the AXI response
+their reads get.
 
 The block does not update A or D bits. A leaf with A clear is a fault. A store
 to a leaf with D clear is a permission fault.
@@ -470,4 +476,5 @@ accepts or offers a transfer. Requests and reads in flight when reset is
 asserted are abandoned, and the memory and the cores share the reset and drop
 them too. When reset ends every array is empty, every epoch and floor is zero
 and no fence is pending. A request may be offered in the first cycle after
-reset ends.
+reset ends. Every ready output stays low in that cycle, so the request is
+taken one cycle later at the earliest.
