@@ -13,4 +13,4 @@ lint_off -rule DECLFILENAME -file "*/fakeram_models.sv"
 
 // The package also carries the constants that only the testbench and the
 // register header use, such as the response codes and the unused AXI encodings.
-lint_off -rule UNUSEDPARAM -file "*/rtl/dkt_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*dkt_pkg.sv"
