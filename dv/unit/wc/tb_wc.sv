@@ -11,7 +11,9 @@ module tb_wc;
   localparam int VS_CAPACITY = 64;
   localparam int GW_CAPACITY = 32;
   localparam longint FILL_SETTLE = 24;
-  localparam longint LOOKUP_BOUND = 400;
+  // 16 walkers, 4 sizes each, and at most 11 cycles per read while probes, fills and urgent
+  // scrubs keep the ram busy
+  localparam longint LOOKUP_BOUND = 16 * 4 * 11 + 64;
   localparam longint PROBE_BOUND = 120;
   localparam longint FILL_BOUND = 150;
   localparam longint SCRUB_BOUND = 40;
@@ -548,14 +550,14 @@ module tb_wc;
   gtlb_fill_t g_fill_q[$];
   gwc_fill_t gw_fill_q[$];
   int scrub_q[$];
-  ctx_kill_t next_kill;
-  va_probe_t next_va_probe;
-  gpa_probe_t next_gpa_probe;
+  ctx_kill_t next_kill = '0;
+  va_probe_t next_va_probe = '0;
+  gpa_probe_t next_gpa_probe = '0;
   bit [VMID_ENTRIES-1:0] kill_g_advance;
-  bit [VMID_ENTRIES-1:0] next_g_advance;
+  bit [VMID_ENTRIES-1:0] next_g_advance = '0;
   bit [EPOCH_W-1:0] g_epoch_override[VMID_ENTRIES];
   bit [VMID_ENTRIES-1:0] g_override;
-  bit [VMID_ENTRIES-1:0] next_g_override;
+  bit [VMID_ENTRIES-1:0] next_g_override = '0;
 
   // random traffic knobs, in percent per cycle
   int rate_vs_req;
@@ -995,17 +997,6 @@ module tb_wc;
       if (gpa_probe.valid) $display("%0d: gpa probe vmids %0h gppn %0h", t, gpa_probe.vmid_mask,
                                     gpa_probe.gppn);
       if (probe_done) $display("%0d: probe done", t);
-      if (g_fill_take) $display("%0d:   dut accept %0b fenced %0b doomed %0b covered %b", t,
-                                u_gtlb.fill_accept, u_gtlb.port_fenced, u_gtlb.port_doomed_q,
-                                u_gtlb.query_covered);
-      if (u_gtlb.write_commit) $display("%0d:   dut write set %0d way %0d valid %b", t,
-                                        u_gtlb.fill_set_q, u_gtlb.fill_way_q,
-                                        u_gtlb.valid_q[u_gtlb.fill_set_q]);
-      if (u_gtlb.clear_mask != 0) $display("%0d:   dut clear set %0d mask %b op %0d", t,
-                                           u_gtlb.cmp_set_q, u_gtlb.clear_mask, u_gtlb.cmp_op_q);
-      if (u_gtlb.look_valid_q) $display("%0d:   dut compare slot %0d size %0d read %0b set %0d hit %b fenced %0b",
-                                        t, u_gtlb.look_slot_q, u_gtlb.look_size_q, u_gtlb.look_read_q,
-                                        u_gtlb.cmp_set_q, u_gtlb.hit, u_gtlb.look_fenced);
     end
 
     if (g_take) begin

@@ -90,7 +90,7 @@ issues. They run in every `make test` and do not fail it.
 |---|---|
 | `gpa` loses its bits above 49 | The walk result keeps 50 bits of guest-physical address, so a guest-page fault on a GPA beyond the Sv48x4 range reports a truncated `gpa`. Tests `corners`, `reset` and `random` of `dv/tb` fail on it and are listed in `dv/known_issues.txt`. |
 | Walker restart under stress | `dv/unit/walk` test `stress` on seed 6 sees a restarted walk read a VS entry where a G-stage read of the table address is due, then commit an L2 fill the reference does not expect. Listed in `dv/known_issues.txt`. |
-| Walk-cache testbench probe pacing | `dv/unit/wc` tests `starve` and `random` stop in their first cycle because the testbench offers a GPA probe without waiting for `probe_ready`. Listed in `dv/known_issues.txt`. |
+| Urgent scrub in the G-TLB | `dv/unit/wc` test `random` on seed 14 sees an urgent scrub set wait past the testbench bound while lookups keep the G-TLB busy. Listed in `dv/known_issues.txt`. |
 | Shootdown tree not built | A fence with the broadcast bit is applied in its own instance only. The shootdown links stay idle (no valid, no credit), and the four-instance testbench does not exist yet. |
 | Fences not tested at the top level | The fence unit, kills, probes and walker poison are in the RTL, but no top-level test issues a fence yet, so the two-cycle take-effect bound and the fill-versus-fence races are not measured. |
 | Broadcast-ack and restart-limit rules not built | The rule that an instance acks a broadcast fence only after covered old responses are delivered, and the hold of covering fences after repeated walk restarts, are specified but not in the RTL. |
