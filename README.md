@@ -31,7 +31,7 @@ shootdown. One instance serves one eight-core cluster.
 - 64-entry VMID table and 128-entry context table with 8-bit epochs, used
   bits, floors and a background scrubber.
 - Local fences (sfence.vma, hfence.vvma, hfence.gvma in every operand form)
-  through the fence unit.
+  through the fence unit, in the RTL but not yet tested at the top level.
 - AXI4 64-bit read master with 16 IDs, one per walker.
 
 What is not yet supported is listed under known issues below.
