@@ -2,6 +2,7 @@ BUILD_DIR ?= build
 UNIT ?=
 TEST ?=
 TEST_TIMEOUT ?= 600
+JOBS ?= $(shell nproc)
 VERIBLE_FLAGS = --port_declarations_indentation=indent --named_port_indentation=indent \
   --named_parameter_indentation=indent --formal_parameters_indentation=indent
 SV_SOURCES = $(shell find rtl dv syn -name '*.sv' -o -name '*.svh' 2>/dev/null)
@@ -16,7 +17,7 @@ help:
 	@echo "make model         rumur on dv/rumur/*.m, five minutes each"
 	@echo "make mutants       the enabled rows of dv/mutants/table.tsv, each on a copy of the tree"
 	@echo "make format        verible-verilog-format in place, format-check only reports"
-	@echo "BUILD_DIR=$(BUILD_DIR) holds every output"
+	@echo "BUILD_DIR=$(BUILD_DIR) holds every output, JOBS=$(JOBS) bounds compile and test jobs"
 	@echo
 	@echo "A test directory holds files.f (Verilator options and sources, paths from the repository"
 	@echo "root), top module tb_<unit> (tb_top in dv/tb) and tests, one '<name> <seed> [plusargs]' a line."
@@ -32,7 +33,7 @@ elab:
 	scripts/elab $(BUILD_DIR) rtl/dkt_top.f
 
 test:
-	scripts/run_tests --build-dir $(BUILD_DIR) --timeout $(TEST_TIMEOUT) \
+	scripts/run_tests --build-dir $(BUILD_DIR) --timeout $(TEST_TIMEOUT) --jobs $(JOBS) \
 	  $(if $(UNIT),--unit $(UNIT)) $(if $(TEST),--test '$(TEST)')
 
 model:

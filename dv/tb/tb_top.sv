@@ -140,8 +140,7 @@ module tb_top;
     env.sb.report();
     tb_log::info($sformatf("%0d cycles, %0d memory reads", env.cycle, env.axi.reads));
     if (tb_log::errors != 0 || !test.completed) begin
-      $display("ERROR: test %s seed %0d failed with %0d errors", name, seed, tb_log::errors);
-      $fatal(1, "test failed");
+      $fatal(1, "TEST FAILED with %0d errors (test %s seed %0d)", tb_log::errors, name, seed);
     end
     $display("TEST PASSED");
     $finish;

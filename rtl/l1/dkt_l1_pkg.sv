@@ -152,7 +152,7 @@ package dkt_l1_pkg;
   // response for a translation that was looked up or walked
   function automatic core_resp_t translation_response(
       req_attr_t attr, dkt_pte_pkg::access_check_t check, tlb_data_t data, logic fault_implicit,
-      logic [GPA_W-1:0] fault_gpa, logic [GPPN_W-1:0] gppn);
+      logic [PA_W-1:0] fault_gpa, logic [PPN_W-1:0] gppn);
     core_resp_t resp;
     vs_perm_t vs_perm;
     g_perm_t g_perm;

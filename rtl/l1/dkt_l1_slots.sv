@@ -71,8 +71,8 @@ module dkt_l1_slots
     dkt_pte_pkg::access_check_t check;
     tlb_data_t data;
     logic fault_implicit;
-    logic [GPA_W-1:0] fault_gpa;
-    logic [GPPN_W-1:0] gppn;
+    logic [PA_W-1:0] fault_gpa;
+    logic [PPN_W-1:0] gppn;
   } resp_view_t;
 
   slot_state_e [L1_SLOTS-1:0] state_d;

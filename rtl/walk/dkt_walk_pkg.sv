@@ -186,11 +186,11 @@ package dkt_walk_pkg;
     result.fault_class = state.fault_class;
     result.fault_implicit = state.fault_implicit;
     if (state.fault_implicit) begin
-      result.fault_gpa = {state.gpa_ppn[GPPN_W-1:0], vs_index(key.vpn, state.vs_level), 3'b000};
+      result.fault_gpa = {state.gpa_ppn, vs_index(key.vpn, state.vs_level), 3'b000};
     end else begin
-      result.fault_gpa = {state.gpa_ppn[GPPN_W-1:0], {PAGE_OFFSET_W{1'b0}}};
+      result.fault_gpa = {state.gpa_ppn, {PAGE_OFFSET_W{1'b0}}};
     end
-    result.gppn = state.gpa_ppn[GPPN_W-1:0];
+    result.gppn = state.gpa_ppn;
     result.epoch = state.epoch;
     result.no_fill = poisoned || state.skip_fill;
     return result;
