@@ -53,6 +53,8 @@ package dkt_pkg;
   localparam int unsigned NUM_CHILDREN = 2;
   localparam int unsigned SDN_CLASSES = 2;
   localparam int unsigned SDN_CREDITS = 4;
+  localparam int unsigned RESTART_LIMIT = 2;
+  localparam int unsigned DRAIN_DEPTH = 16;
 
   // axi
   localparam int unsigned AXI_ADDR_W = PA_W;
