@@ -277,9 +277,46 @@ epoch advances, and a fence on a register whose used bit is clear kills and
 poisons without advancing. An advance that would make the epoch equal to its
 floor blocks the fence. dkt_scrub copies every epoch into its snapshot when a
 sweep starts and loads every floor from it when the sweep ends, about 256
-cycles later when the arrays are idle. The scrubber turns urgent, and takes
-bank cycles ahead of lookups, while any window is half used or an eviction
-waits.
+cycles later when the arrays are idle.
+
+Scrubber
+--------
+
+dkt_scrub sweeps the four L2 banks and the G-TLB in parallel and offers each
+array one set at a time. It turns urgent while any epoch window is half used
+or an eviction waits, which covers every fence parked on a floor. Each L2
+bank and the G-TLB give every cycle of their RAM to one requester, in the
+order below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Order
+     - Requester
+   * - 1
+     - A fill that has waited AGE_LIMIT (8) cycles, if the guard is open.
+   * - 2
+     - An urgent scrub set that has waited 8 cycles, if the guard is open.
+   * - 3
+     - A lookup that has waited 8 cycles, if the guard is open. Aged lookups
+       of several slices take turns.
+   * - 4
+     - The oldest probe.
+   * - 5
+     - A fill, reading its set or writing its way.
+   * - 6
+     - A scrub set, if the scrubber is urgent or no lookup wants the RAM.
+   * - 7
+     - A lookup.
+
+The guard closes for the cycle after every aged grant, so probes keep at
+least half of the RAM cycles. While ``scrub_urgent`` is high, a set offered to
+an array waits at most 11 cycles before it is accepted: 8 cycles of aging, a
+closed guard cycle, one aged fill and a second closed guard cycle. An urgent
+sweep of 128 sets therefore ends within 128 x 12 + SCRUB_LATENCY cycles
+whatever the lookup, fill and probe traffic. An aged scrub set can hold the
+aged lookups back by one grant and one closed guard cycle.
 
 Budgets
 -------

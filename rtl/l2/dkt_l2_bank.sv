@@ -41,6 +41,14 @@ module dkt_l2_bank
   input  logic    scrub_urgent_i
 );
 
+  // An urgent scrub set ages like a fill and takes a guard cycle after an aged fill at worst,
+  // so it waits one closed guard cycle, the fill and a second closed cycle past AGE_LIMIT.
+  localparam int unsigned SCRUB_WAIT_LIMIT = AGE_LIMIT + 3;
+
+  if (SCRUB_WAIT_LIMIT + 1 >= 2 ** AGE_W) begin : g_age_width_check
+    $error("dkt_l2_bank needs an AGE_W that counts past SCRUB_WAIT_LIMIT");
+  end
+
   logic alive_q;
 
   // fill engine
@@ -69,6 +77,9 @@ module dkt_l2_bank
   logic lookup_found;
   logic lookup_any;
   logic lookup_aged_any;
+  logic [AGE_W-1:0] scrub_age_q;
+  logic scrub_aged;
+  logic scrub_guarded;
   logic guard_open;
   logic guard_used_d;
   logic guard_used_q;
@@ -147,9 +158,24 @@ module dkt_l2_bank
   assign lookup_aged_any = lookup_aged != '0;
   assign lookup_request = lookup_aged_any ? lookup_aged : lookup_valid_i;
 
+  // an urgent scrub set ages too, and takes the guard after an aged fill and before lookups
+  assign scrub_aged = scrub_valid_i && scrub_urgent_i && scrub_age_q >= AGE_W'(AGE_LIMIT);
+  assign scrub_guarded = guard_open && scrub_aged && !fill_aged;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_age_q <= '0;
+    end else if (!scrub_valid_i || !scrub_urgent_i || op == BANK_SCRUB) begin
+      scrub_age_q <= '0;
+    end else if (scrub_age_q != '1) begin
+      scrub_age_q <= scrub_age_q + 1'b1;
+    end
+  end
+
   // a scrub is taken only when it gets the bank in the same cycle
-  assign scrub_ready_o = alive_q && !(guard_open && (fill_aged || lookup_aged_any)) &&
-      !probe_valid_i && !fill_request && (scrub_urgent_i || !lookup_any);
+  assign scrub_ready_o = alive_q && (scrub_guarded ||
+      !(guard_open && (fill_aged || lookup_aged_any)) && !probe_valid_i && !fill_request &&
+      (scrub_urgent_i || !lookup_any));
 
   // bank cycle owner
   always_comb begin
@@ -157,6 +183,9 @@ module dkt_l2_bank
     guard_used_d = 1'b0;
     if (guard_open && fill_aged) begin
       op = fill_op;
+      guard_used_d = 1'b1;
+    end else if (scrub_guarded) begin
+      op = BANK_SCRUB;
       guard_used_d = 1'b1;
     end else if (guard_open && lookup_aged_any) begin
       op = BANK_LOOKUP;
@@ -474,6 +503,8 @@ module dkt_l2_bank
   `DKT_ASSERT(ArbiterSeesLookups, lookup_found == lookup_any)
   `DKT_ASSERT(OneHitPerKey, check_op_q == BANK_LOOKUP |-> $onehot0(hit))
   `DKT_ASSERT(ScrubOwnsBank, scrub_valid_i && scrub_ready_o |-> op == BANK_SCRUB)
+  `DKT_ASSERT(UrgentScrubBounded,
+              scrub_valid_i && scrub_urgent_i |-> scrub_age_q <= AGE_W'(SCRUB_WAIT_LIMIT))
   `DKT_ASSERT(ProbeOwnsBank, op == BANK_PROBE |-> probe_valid_i)
   `DKT_ASSERT(FillLoadsIdle, fill_valid_i |-> fill_idle_o)
   `DKT_ASSERT(

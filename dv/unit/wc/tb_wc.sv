@@ -11,12 +11,15 @@ module tb_wc;
   localparam int VS_CAPACITY = 64;
   localparam int GW_CAPACITY = 32;
   localparam longint FILL_SETTLE = 24;
-  // 16 walkers, 4 sizes each, and at most 11 cycles per read while probes, fills and urgent
-  // scrubs keep the ram busy
-  localparam longint LOOKUP_BOUND = 16 * 4 * 11 + 64;
+  // 16 walkers, 4 sizes each, and at most 13 cycles per read while probes, fills and urgent
+  // scrubs keep the ram busy (the age limit, a closed guard cycle, then an aged fill and an
+  // aged scrub, each followed by a closed guard cycle)
+  localparam longint LOOKUP_BOUND = 16 * 4 * 13 + 64;
   localparam longint PROBE_BOUND = 120;
   localparam longint FILL_BOUND = 150;
-  localparam longint SCRUB_BOUND = 40;
+  // wait of an urgent scrub set against every other requester of the g-tlb ram
+  localparam longint SCRUB_BOUND = 11;
+  localparam longint SCRUB_AGE = 8;
 
   // model records, written from the unit description
   typedef struct packed {
@@ -238,6 +241,8 @@ module tb_wc;
   bit g_fill_doomed;
   longint g_fill_wait;
   longint scrub_wait;
+  longint max_scrub_wait;
+  int stat_aged_scrubs;
   bit probe_ready_hist[3];
 
   // statistics
@@ -1011,10 +1016,18 @@ module tb_wc;
       stat_scrubs++;
       last_scrub_take = t;
       sweep_last_take = t;
+      if (scrub_valid && scrub_urgent) begin
+        if (scrub_wait > max_scrub_wait) max_scrub_wait = scrub_wait;
+        if (scrub_wait >= SCRUB_AGE) stat_aged_scrubs++;
+      end
       scrub_wait = 0;
     end else if (scrub_valid && scrub_urgent) begin
       scrub_wait++;
-      if (scrub_wait == SCRUB_BOUND) fail("urgent scrub not taken");
+      if (scrub_wait == SCRUB_BOUND + 1) begin
+        fail($sformatf("urgent scrub of set %0d waited past %0d cycles", scrub_set, SCRUB_BOUND));
+      end
+    end else begin
+      scrub_wait = 0;
     end
     if (sweep_active && scrub_q.size() == 0 && !scrub_valid && !scrub_take
         && t >= sweep_last_take + longint'(SCRUB_LATENCY)) begin
@@ -1151,6 +1164,7 @@ module tb_wc;
     next_g_advance = '0;
     next_g_override = '0;
     sweep_active = 1'b0;
+    scrub_wait = 0;
     probe_ready_hist = '{default: 1'b0};
     model_clear();
     repeat (cycles) @(posedge clk);
@@ -1309,6 +1323,7 @@ module tb_wc;
       "scrub": test_scrub();
       "starve": test_starve();
       "epoch_wrap": test_epoch_wrap();
+      "urgent_bound": test_urgent_bound();
       "random": test_random();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));

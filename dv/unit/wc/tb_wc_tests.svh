@@ -648,6 +648,60 @@
     end
   endtask
 
+  // urgent sweeps while lookups of every size and back-to-back fills keep the ram busy, then
+  // with a probe stream on top
+  task automatic test_urgent_bound();
+    int probes_before;
+    int takes_before;
+
+    foreach (extra_sizes[v]) extra_sizes[v] = 4'hf;
+    num_vmids = 4;
+    num_regions = 4;
+    rate_g_req = 100;
+    rate_g_fill = 100;
+    rate_gw_fill = 50;
+    rate_vs_req = 50;
+    rate_vs_fill = 20;
+    run(200);
+
+    max_scrub_wait = 0;
+    stat_aged_scrubs = 0;
+    takes_before = stat_scrubs;
+    scrub_urgent = 1'b1;
+    scrub_run = 1'b1;
+    run(6000);
+    if (stat_scrubs - takes_before < 4 * G_SETS) begin
+      fail($sformatf("only %0d urgent sets taken under load", stat_scrubs - takes_before));
+    end
+    if (max_scrub_wait == 0) fail("no urgent set waited, the load did not reach the ram");
+    $display("urgent under lookups and fills: %0d sets, %0d waited %0d or more, longest wait %0d",
+             stat_scrubs - takes_before, stat_aged_scrubs, SCRUB_AGE, max_scrub_wait);
+
+    max_scrub_wait = 0;
+    stat_aged_scrubs = 0;
+    takes_before = stat_scrubs;
+    probes_before = stat_probes;
+    rate_gpa_probe = 1000;
+    run(6000);
+    if (stat_probes - probes_before < 500) begin
+      fail($sformatf("only %0d probes in the stream", stat_probes - probes_before));
+    end
+    if (stat_scrubs - takes_before < 2 * G_SETS) begin
+      fail($sformatf("only %0d urgent sets taken under load and probes",
+                     stat_scrubs - takes_before));
+    end
+    if (max_scrub_wait < SCRUB_AGE) begin
+      fail($sformatf("urgent sets waited at most %0d cycles, the probes did not hold them",
+                     max_scrub_wait));
+    end
+    $display("urgent under lookups, fills and probes: %0d sets, %0d waited %0d or more, longest wait %0d",
+             stat_scrubs - takes_before, stat_aged_scrubs, SCRUB_AGE, max_scrub_wait);
+
+    scrub_urgent = 1'b0;
+    scrub_run = 1'b0;
+    foreach (extra_sizes[v]) extra_sizes[v] = '0;
+  endtask
+
   task automatic random_mix();
     rate_vs_req = $urandom_range(10, 80);
     rate_vs_fill = $urandom_range(5, 40);
