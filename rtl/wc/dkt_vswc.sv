@@ -21,44 +21,30 @@ module dkt_vswc
   input va_probe_t  va_probe_i
 );
 
-  localparam int unsigned INDEX_W = $clog2(VSWC_ENTRIES);
-
   logic alive_q;
 
-  logic [VSWC_ENTRIES-1:0] valid_d;
-  logic [VSWC_ENTRIES-1:0] valid_q;
-  vswc_entry_t [VSWC_ENTRIES-1:0] entry_q;
+  logic [VSWC_ENTRIES-1:0] valid;
+  vswc_entry_t [VSWC_ENTRIES-1:0] entries;
 
   // per-entry kill, probe and compare
   logic [VSWC_ENTRIES-1:0] cleared;
   logic [VSWC_ENTRIES-1:0] match;
   logic [WC_LEVELS-1:0][VSWC_ENTRIES-1:0] level_match;
-  logic [WC_LEVELS-1:0] level_any;
   logic [VSWC_ENTRIES-1:0] same_key;
   tlb_epoch_t lookup_epoch;
 
   // lookup result
-  logic [WC_LEVELS-1:0] level_grant;
-  logic [1:0] level_index;
-  logic level_found;
-  logic [VSWC_ENTRIES-1:0] selected;
-  logic [PPN_W-1:0] table_ppn;
+  logic hit;
+  logic [1:0] hit_level;
+  logic [PPN_W-1:0] hit_table_ppn;
   logic resp_valid_q;
   vswc_resp_t resp_q;
 
-  // fill placement
+  // fill
   tlb_epoch_t fill_current;
   logic fill_take;
   logic fill_fenced;
   logic fill_write;
-  logic [VSWC_ENTRIES-1:0] unused_same_grant;
-  logic [INDEX_W-1:0] same_index;
-  logic same_found;
-  logic [VSWC_ENTRIES-1:0] unused_free_grant;
-  logic [INDEX_W-1:0] free_index;
-  logic free_found;
-  logic [INDEX_W-1:0] victim_q;
-  logic [INDEX_W-1:0] fill_index;
   logic unused_inputs;
   vswc_entry_t fill_entry;
 
@@ -89,10 +75,10 @@ module dkt_vswc
       logic owner;
       logic on_path;
 
-      vmid_idx = entry_q[entry].vmid_idx;
-      ctx_idx = entry_q[entry].ctx_idx;
-      level = entry_q[entry].level;
-      vpn = entry_q[entry].vpn;
+      vmid_idx = entries[entry].vmid_idx;
+      ctx_idx = entries[entry].ctx_idx;
+      level = entries[entry].level;
+      vpn = entries[entry].vpn;
       owner = va_probe_i.vmid_mask[vmid_idx] || va_probe_i.ctx_mask[ctx_idx];
       on_path = ((vpn ^ va_probe_i.vpn) & level_mask(level)) == '0;
 
@@ -100,12 +86,12 @@ module dkt_vswc
                     || va_probe_i.valid && owner && on_path;
 
       // an entry cleared at this edge is already gone for the lookup
-      match[entry] = valid_q[entry] && !cleared[entry]
+      match[entry] = valid[entry] && !cleared[entry]
                   && vmid_idx == req_i.vmid_idx && ctx_idx == req_i.ctx_idx
-                  && entry_q[entry].epoch == lookup_epoch
+                  && entries[entry].epoch == lookup_epoch
                   && ((vpn ^ req_i.vpn) & level_mask(level)) == '0;
 
-      same_key[entry] = fill_valid_i && valid_q[entry] && vmid_idx == fill_i.vmid_idx
+      same_key[entry] = fill_valid_i && valid[entry] && vmid_idx == fill_i.vmid_idx
                      && ctx_idx == fill_i.ctx_idx && level == fill_i.level
                      && ((vpn ^ fill_i.vpn) & level_mask(fill_i.level)) == '0;
 
@@ -115,35 +101,23 @@ module dkt_vswc
     end
   end
 
-  // deepest level first
-  for (genvar level = 0; level < WC_LEVELS; level++) begin : g_level_any
-    dkt_any_match #(
-      .WIDTH(VSWC_ENTRIES)
-    ) u_any (
-      .in_i (level_match[level]),
-      .any_o(level_any[level])
-    );
-  end
-
-  dkt_find_first #(
-    .WIDTH(WC_LEVELS)
-  ) u_deepest (
-    .req_i  (level_any),
-    .grant_o(level_grant),
-    .index_o(level_index),
-    .found_o(level_found)
+  dkt_wc_array #(
+    .ENTRIES(VSWC_ENTRIES),
+    .entry_t(vswc_entry_t)
+  ) u_array (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .valid_o        (valid),
+    .entry_o        (entries),
+    .level_match_i  (level_match),
+    .hit_o          (hit),
+    .hit_level_o    (hit_level),
+    .hit_table_ppn_o(hit_table_ppn),
+    .clear_i        (cleared),
+    .fill_write_i   (fill_write),
+    .fill_entry_i   (fill_entry),
+    .same_key_i     (same_key)
   );
-
-  always_comb begin
-    selected  = '0;
-    table_ppn = '0;
-    for (int level = 0; level < WC_LEVELS; level++) begin
-      selected |= level_grant[level] ? level_match[level] : '0;
-    end
-    for (int entry = 0; entry < VSWC_ENTRIES; entry++) begin
-      table_ppn |= selected[entry] ? entry_q[entry].table_ppn : '0;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,9 +127,9 @@ module dkt_vswc
       resp_valid_q <= req_valid_i && req_ready_o;
       if (req_valid_i && req_ready_o) begin
         resp_q.walker <= req_i.walker;
-        resp_q.hit <= level_found;
-        resp_q.level <= level_found ? level_index : '0;
-        resp_q.table_ppn <= table_ppn;
+        resp_q.hit <= hit;
+        resp_q.level <= hit ? hit_level : '0;
+        resp_q.table_ppn <= hit_table_ppn;
       end
     end
   end
@@ -163,7 +137,7 @@ module dkt_vswc
   assign resp_valid_o = resp_valid_q;
   assign resp_o = resp_q;
 
-  // fill placement: the same key, then a free entry, then the rotating victim
+  // fill
   assign fill_current.vs_epoch = ctx_state_i.vs_epoch[fill_i.vmid_idx];
   assign fill_current.ctx_epoch = ctx_state_i.ctx_epoch[fill_i.ctx_idx];
   assign fill_take = fill_valid_i && fill_ready_o;
@@ -176,26 +150,6 @@ module dkt_vswc
                     && ((fill_i.vpn ^ va_probe_i.vpn) & level_mask(fill_i.level)) == '0;
   assign fill_write = fill_take && !fill_fenced && fill_i.epoch == fill_current;
 
-  dkt_find_first #(
-    .WIDTH(VSWC_ENTRIES)
-  ) u_same (
-    .req_i  (same_key),
-    .grant_o(unused_same_grant),
-    .index_o(same_index),
-    .found_o(same_found)
-  );
-
-  dkt_find_first #(
-    .WIDTH(VSWC_ENTRIES)
-  ) u_free (
-    .req_i  (~valid_q),
-    .grant_o(unused_free_grant),
-    .index_o(free_index),
-    .found_o(free_found)
-  );
-
-  assign fill_index = same_found ? same_index : free_found ? free_index : victim_q;
-
   always_comb begin
     fill_entry.vmid_idx = fill_i.vmid_idx;
     fill_entry.ctx_idx = fill_i.ctx_idx;
@@ -205,31 +159,6 @@ module dkt_vswc
     fill_entry.table_ppn = fill_i.table_ppn;
   end
 
-  always_comb begin
-    valid_d = valid_q & ~cleared;
-    if (fill_write) begin
-      valid_d[fill_index] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q  <= '0;
-      victim_q <= '0;
-    end else begin
-      valid_q <= valid_d;
-      if (fill_write && !same_found && !free_found) begin
-        victim_q <= victim_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fill_write) begin
-      entry_q[fill_index] <= fill_entry;
-    end
-  end
-
   // Valid entries always carry the current epochs, because every epoch change comes with a
   // kill that clears them. Replacement therefore needs no dead-entry search.
 `ifndef SYNTHESIS
@@ -237,20 +166,15 @@ module dkt_vswc
 
   always_comb begin
     for (int entry = 0; entry < VSWC_ENTRIES; entry++) begin
-      stale[entry] = valid_q[entry]
-                  && (entry_q[entry].epoch.vs_epoch != ctx_state_i.vs_epoch[entry_q[entry].vmid_idx]
-                   || entry_q[entry].epoch.ctx_epoch != ctx_state_i.ctx_epoch[entry_q[entry].ctx_idx]);
+      stale[entry] = valid[entry]
+                  && (entries[entry].epoch.vs_epoch != ctx_state_i.vs_epoch[entries[entry].vmid_idx]
+                   || entries[entry].epoch.ctx_epoch != ctx_state_i.ctx_epoch[entries[entry].ctx_idx]);
     end
   end
 
   `DKT_ASSERT(NoStaleEntry, stale == '0)
 `endif
 
-  for (genvar level = 0; level < WC_LEVELS; level++) begin : g_one_hit
-    `DKT_ASSERT_ONEHOT0(OneHitPerLevel, level_match[level])
-  end
-
-  `DKT_ASSERT_ONEHOT0(OneEntryPerKey, same_key)
   `DKT_ASSERT(FixedLatency, resp_valid_o == $past(req_valid_i && req_ready_o))
   `DKT_ASSERT(RespWalker, !resp_valid_o || resp_o.walker == $past(req_i.walker))
   `DKT_ASSERT_KNOWN(ReqValidKnown, req_valid_i)
