@@ -48,7 +48,9 @@ Units
        in dkt_pte_pkg, used by dkt_walk and dkt_l1.
    * - dkt_vswc, dkt_gtlb
      - VS walk cache (64 entries in flops), G-stage TLB (128 sets by 4 ways on
-       single-port SRAM) and G walk cache (32 entries in flops).
+       single-port SRAM) and G walk cache (32 entries in flops). Both walk
+       caches keep their entries in dkt_wc_array, which holds the valid bits,
+       applies clears, places fills and picks the deepest matching level.
    * - dkt_scrub
      - Sweep sequencing over the L2 banks and the G-TLB, snapshot and floor
        update.
@@ -314,8 +316,9 @@ The guard closes for the cycle after every aged grant, so probes keep at
 least half of the RAM cycles. While ``scrub_urgent`` is high, a set offered to
 an array waits at most 11 cycles before it is accepted: 8 cycles of aging, a
 closed guard cycle, one aged fill and a second closed guard cycle. An urgent
-sweep of 128 sets therefore ends within 128 x 12 + SCRUB_LATENCY cycles
-whatever the lookup, fill and probe traffic. An aged scrub set can hold the
+sweep of 128 sets therefore takes at most 128 x 12 + SCRUB_LATENCY + 1 cycles
+from ``sweep_start`` to ``sweep_done``, whatever the lookup, fill and probe
+traffic. An aged scrub set can hold the
 aged lookups back by one grant and one closed guard cycle.
 
 Budgets

@@ -1286,8 +1286,10 @@ module tb_wc;
   endtask
 
   `include "tb_wc_tests.svh"
+  `include "tb_wc_bank.svh"
 
   initial begin
+    bank_reset_stimulus();
     if (!$value$plusargs("test=%s", test_name)) test_name = "vswc_levels";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     debug = $test$plusargs("debug");
@@ -1305,6 +1307,7 @@ module tb_wc;
     ctx_pool = '{3, 64, 127, 9, 0, 70, 5, 100};
     foreach (region[i]) region[i] = VPN_W'({$urandom, $urandom});
     quiet();
+    bk_region = region[0];
 
     // a falling edge on rst_n, so the asynchronous resets fire
     rst_n = 1'b1;
@@ -1324,6 +1327,9 @@ module tb_wc;
       "starve": test_starve();
       "epoch_wrap": test_epoch_wrap();
       "urgent_bound": test_urgent_bound();
+      "bank_plru": test_bank_plru();
+      "bank_scrub": test_bank_scrub();
+      "bank_urgent": test_bank_urgent();
       "random": test_random();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
