@@ -641,7 +641,9 @@ module dkt_gtlb
   `DKT_ASSERT(FillCheckAfterRead, fill_state_q != FILL_CHECK || cmp_op_q == OP_FILL_READ)
   `DKT_ASSERT(HeldNotAnswered, !look_respond || !hold[look.vmid_idx])
   `DKT_ASSERT(FillSizeNative, !fill_valid_i || fill_i.size inside {SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G})
-  `DKT_ASSERT(FillHeld, !($past(fill_valid_i && !fill_ready_o)) || fill_valid_i && $stable(fill_i))
+  // The walker withdraws a waiting fill when its walk is poisoned, so only the payload of a
+  // fill that is still offered has to hold.
+  `DKT_ASSERT(FillHeld, !($past(fill_valid_i && !fill_ready_o) && fill_valid_i) || $stable(fill_i))
 
   // one live entry per set and key
   `DKT_ASSERT_ONEHOT0(OneHitPerSet, hit)

@@ -257,6 +257,7 @@ module tb_wc;
   int stat_kills;
   int stat_scrubs;
   int stat_wraps;
+  int stat_withdrawn;
 
   // results seen by directed tests
   bit g_seen[NUM_WALKERS];
@@ -575,6 +576,7 @@ module tb_wc;
   int rate_gpa_probe;
   int rate_stale;
   int rate_g_kill;
+  int rate_withdraw;
   bit scrub_run;
   bit sweep_active;
   int sweep_next;
@@ -788,6 +790,10 @@ module tb_wc;
     if (!g_fill_valid && g_fill_q.size() != 0) begin
       g_fill_valid = 1'b1;
       g_fill = g_fill_q.pop_front();
+    end else if (g_fill_valid && !g_fill_ready && $urandom_range(0, 99) < rate_withdraw) begin
+      // a poisoned walk takes back the fill it was offering
+      g_fill_valid = 1'b0;
+      stat_withdrawn++;
     end
     if (!gw_fill_valid && gw_fill_q.size() != 0) begin
       gw_fill_valid = 1'b1;
@@ -1133,6 +1139,7 @@ module tb_wc;
     rate_gpa_probe = 0;
     rate_stale = 0;
     rate_g_kill = 30;
+    rate_withdraw = 0;
   endtask
 
   task automatic apply_reset(int cycles);
@@ -1340,8 +1347,9 @@ module tb_wc;
 
     $display("stats: vs %0d lookups %0d hits, g %0d lookups %0d leaf hits %0d table hits",
              stat_vs_lookups, stat_vs_hits, stat_g_lookups, stat_g_hits, stat_table_hits);
-    $display("stats: %0d g fills %0d dropped, %0d kills, %0d probes, %0d scrubs, %0d wraps",
-             stat_g_fills, stat_g_dropped, stat_kills, stat_probes, stat_scrubs, stat_wraps);
+    $display("stats: %0d g fills %0d dropped %0d withdrawn, %0d kills, %0d probes, %0d scrubs",
+             stat_g_fills, stat_g_dropped, stat_withdrawn, stat_kills, stat_probes, stat_scrubs);
+    $display("stats: %0d wraps", stat_wraps);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

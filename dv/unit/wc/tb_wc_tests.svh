@@ -713,6 +713,7 @@
     rate_va_probe = $urandom_range(0, 100);
     rate_gpa_probe = $urandom_range(0, 100);
     rate_stale = $urandom_range(0, 10);
+    rate_withdraw = $urandom_range(0, 1) == 0 ? 0 : $urandom_range(1, 20);
     num_vmids = $urandom_range(1, 4);
     num_ctxs = $urandom_range(1, 4);
     num_regions = $urandom_range(1, 4);
