@@ -318,8 +318,8 @@ an array waits at most 11 cycles before it is accepted: 8 cycles of aging, a
 closed guard cycle, one aged fill and a second closed guard cycle. An urgent
 sweep of 128 sets therefore takes at most 128 x 12 + SCRUB_LATENCY + 1 cycles
 from ``sweep_start`` to ``sweep_done``, whatever the lookup, fill and probe
-traffic. An aged scrub set can hold the
-aged lookups back by one grant and one closed guard cycle.
+traffic. An aged scrub set can hold the aged lookups back by one grant and one
+closed guard cycle.
 
 Budgets
 -------
