@@ -7,7 +7,7 @@ VERIBLE_FLAGS = --port_declarations_indentation=indent --named_port_indentation=
   --named_parameter_indentation=indent --formal_parameters_indentation=indent
 SV_SOURCES = $(shell find rtl dv syn -name '*.sv' -o -name '*.svh' 2>/dev/null)
 
-.PHONY: help lint elab test model mutants format format-check
+.PHONY: help lint elab test model mutants synth format format-check
 
 help:
 	@echo "make lint          Verilator -Wall and slang on rtl/*.f (rtl/dkt_top.f required) and rtl/lib"
@@ -16,8 +16,10 @@ help:
 	@echo "                   UNIT=dv/unit/<unit> or UNIT=dv/tb selects one directory, TEST=<name or glob> a test"
 	@echo "make model         rumur on dv/rumur/*.m, five minutes each"
 	@echo "make mutants       the enabled rows of dv/mutants/table.tsv, each on a copy of the tree"
+	@echo "make synth         OpenROAD flow synthesis of dkt_top on asap7 (FLOW_HOME), slow-corner timing"
+	@echo "                   of the netlist, then cells, area, macros and worst paths by unit"
 	@echo "make format        verible-verilog-format in place, format-check only reports"
-	@echo "BUILD_DIR=$(BUILD_DIR) holds every output, JOBS=$(JOBS) bounds compile and test jobs"
+	@echo "BUILD_DIR=$(BUILD_DIR) holds every output, JOBS=$(JOBS) bounds compile, test and synthesis jobs"
 	@echo
 	@echo "A test directory holds files.f (Verilator options and sources, paths from the repository"
 	@echo "root), top module tb_<unit> (tb_top in dv/tb) and tests, one '<name> <seed> [plusargs]' a line."
@@ -41,6 +43,9 @@ model:
 
 mutants:
 	scripts/run_mutants --build-dir $(BUILD_DIR) --timeout $(TEST_TIMEOUT)
+
+synth:
+	scripts/synth $(BUILD_DIR) $(JOBS)
 
 format:
 	verible-verilog-format $(VERIBLE_FLAGS) --inplace $(SV_SOURCES)

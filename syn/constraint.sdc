@@ -1,12 +1,12 @@
 current_design $::env(DESIGN_NAME)
 
-set clock_period 2600
-set input_max [expr {$clock_period * 0.30}]
-set input_min [expr {$clock_period * 0.05}]
-set output_max [expr {$clock_period * 0.30}]
-set output_min [expr {$clock_period * 0.05}]
+set clk_period 2600
+set input_max [expr {$clk_period * 0.30}]
+set input_min [expr {$clk_period * 0.05}]
+set output_max [expr {$clk_period * 0.30}]
+set output_min [expr {$clk_period * 0.05}]
 
-create_clock -name clk -period $clock_period [get_ports clk_i]
+create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]

@@ -1,0 +1,38 @@
+export PLATFORM = asap7
+export DESIGN_NAME = dkt_top
+export DESIGN_NICKNAME = dkt_top
+
+DKT_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# sources in the order of rtl/dkt_top.f, nested lists expanded, then the macro ports
+DKT_EXPAND = expand() { while read -r word path; do case "$$word" in \
+  -f) expand < "$$path" ;; +incdir+*|//*|'\#'*|"") ;; *) echo "$(DKT_ROOT)/$$word" ;; esac; done; }; \
+  cd $(DKT_ROOT) && expand < rtl/dkt_top.f
+export VERILOG_FILES := $(shell $(DKT_EXPAND)) $(DKT_ROOT)/syn/fakeram_models.sv
+export VERILOG_INCLUDE_DIRS = $(DKT_ROOT)/rtl/lib
+export VERILOG_DEFINES = -DDKT_ASAP7_MACROS
+export SDC_FILE = $(DKT_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_CANONICALIZE_TCL = $(DKT_ROOT)/syn/keep_units.tcl
+export ADDER_MAP_FILE :=
+
+# The speed script of ABC runs for over 20 minutes on dkt_ctx alone, and dkt_l1 is several
+# times larger, so the full design is mapped with the area script.
+export ABC_AREA = 1
+
+# dkt_ram_sp builds every array above 4096 bits from these
+DKT_MACROS = fakeram7_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(DKT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(DKT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
