@@ -222,6 +222,22 @@ the non-global entries of that V (its global ones too when the VMID changes),
 so the array only ever holds entries of the slice's two current contexts and
 kills and probes are decoded per register rather than per entry.
 
+A miss slot that a kill or probe marks while its lookup is outstanding, or
+while it holds a result that is not yet on the core port, drops that result
+(when it arrives, or at once when it is already held) and sends a new L2
+request, because the result may carry the translation that the fence removed.
+A result that arrives in the cycle of the kill counts as covered. Secondaries
+of the slot wait for the new lookup. A result already on the port stays there
+until the core takes it. The new lookup is handshaken after the kill edge, so
+the slot's no-fill bit is cleared when the result is dropped.
+
+dkt_sdn raises ``drain_req`` in the cycle whose closing edge applies a fence's
+kill or probe. Each slice answers every drain with one ``drain_done`` pulse, in
+request order, once the core has taken the response that was on its port at
+that edge and the hit that the second stage held just after it. A slice that
+holds neither answers in the next cycle. A take and the pulse it releases can
+fall in the same cycle. Up to DRAIN_DEPTH (16) drains can be outstanding.
+
 Fence pipeline
 --------------
 

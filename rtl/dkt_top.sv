@@ -1,3 +1,5 @@
+`include "dkt_assert.svh"
+
 module dkt_top
   import dkt_pkg::*;
 (
@@ -39,103 +41,108 @@ module dkt_top
 );
 
   // context resolve
-  logic       [NUM_CORES-1:0] resolve_valid;
-  logic       [NUM_CORES-1:0] resolve_ready;
-  ctx_key_t   [NUM_CORES-1:0] resolve_key;
-  logic       [NUM_CORES-1:0] resolve_done;
-  ctx_bind_t                  resolve_bind;
-  ctx_state_t                 ctx_state;
+  logic          [        NUM_CORES-1:0]                      resolve_valid;
+  logic          [        NUM_CORES-1:0]                      resolve_ready;
+  ctx_key_t      [        NUM_CORES-1:0]                      resolve_key;
+  logic          [        NUM_CORES-1:0]                      resolve_done;
+  ctx_bind_t                                                  resolve_bind;
+  ctx_state_t                                                 ctx_state;
 
   // pinning references
-  ctx_ref_t [NUM_CUR_REFS-1:0] cur_ref;
-  ctx_ref_t [NUM_SLOTS-1:0] slot_ref;
-  ctx_ref_t [PENDING_DEPTH-1:0] pending_ref;
-  ctx_ref_t [NUM_WALKERS-1:0] walker_ref;
+  ctx_ref_t      [     NUM_CUR_REFS-1:0]                      cur_ref;
+  ctx_ref_t      [        NUM_SLOTS-1:0]                      slot_ref;
+  ctx_ref_t      [    PENDING_DEPTH-1:0]                      pending_ref;
+  ctx_ref_t      [      NUM_WALKERS-1:0]                      walker_ref;
 
   // l2 lookups and misses
-  logic      [NUM_CORES-1:0] l2_req_valid;
-  logic      [NUM_CORES-1:0] l2_req_ready;
-  l2_req_t   [NUM_CORES-1:0] l2_req;
-  logic      [NUM_CORES-1:0] l2_resp_valid;
-  l2_resp_t  [NUM_CORES-1:0] l2_resp;
-  logic      [MISS_LANES-1:0] miss_valid;
-  logic      [MISS_LANES-1:0] miss_ready;
-  miss_req_t [MISS_LANES-1:0] miss;
+  logic          [        NUM_CORES-1:0]                      l2_req_valid;
+  logic          [        NUM_CORES-1:0]                      l2_req_ready;
+  l2_req_t       [        NUM_CORES-1:0]                      l2_req;
+  logic          [        NUM_CORES-1:0]                      l2_resp_valid;
+  l2_resp_t      [        NUM_CORES-1:0]                      l2_resp;
+  logic          [       MISS_LANES-1:0]                      miss_valid;
+  logic          [       MISS_LANES-1:0]                      miss_ready;
+  miss_req_t     [       MISS_LANES-1:0]                      miss;
 
   // walks
-  logic                          start_valid;
-  logic                          start_ready;
-  walk_start_t                   start;
-  logic        [NUM_WALKERS-1:0] walker_free;
-  logic        [NUM_WALKERS-1:0] walker_attach_ok;
-  logic                          done_valid;
-  logic                          done_ready;
-  walk_done_t                    done;
-  walk_bcast_t                   walk_bcast;
-  logic        [  CTX_IDX_W-1:0] ctx_read_idx;
-  ctx_key_t                      ctx_read_key;
+  logic                                                       start_valid;
+  logic                                                       start_ready;
+  walk_start_t                                                start;
+  logic          [      NUM_WALKERS-1:0]                      walker_free;
+  logic          [      NUM_WALKERS-1:0]                      walker_attach_ok;
+  logic                                                       done_valid;
+  logic                                                       done_ready;
+  walk_done_t                                                 done;
+  walk_bcast_t                                                walk_bcast;
+  logic          [        CTX_IDX_W-1:0]                      ctx_read_idx;
+  ctx_key_t                                                   ctx_read_key;
 
   // commits
-  logic          l2_fill_valid;
-  logic          l2_fill_ready;
-  l2_fill_t      l2_fill;
-  logic          l2_fill_note_valid;
-  l2_fill_note_t l2_fill_note;
-  logic          g_fill_note_valid;
-  g_fill_note_t  g_fill_note;
-  logic          split_valid;
-  split_note_t   split;
+  logic                                                       l2_fill_valid;
+  logic                                                       l2_fill_ready;
+  l2_fill_t                                                   l2_fill;
+  logic                                                       l2_fill_note_valid;
+  l2_fill_note_t                                              l2_fill_note;
+  logic                                                       g_fill_note_valid;
+  g_fill_note_t                                               g_fill_note;
+  logic                                                       split_valid;
+  split_note_t                                                split;
 
   // walk caches
-  logic       vswc_req_valid;
-  logic       vswc_req_ready;
-  vswc_req_t  vswc_req;
-  logic       vswc_resp_valid;
-  vswc_resp_t vswc_resp;
-  logic       vswc_fill_valid;
-  logic       vswc_fill_ready;
-  vswc_fill_t vswc_fill;
-  logic       gtlb_req_valid;
-  logic       gtlb_req_ready;
-  gtlb_req_t  gtlb_req;
-  logic       gtlb_resp_valid;
-  gtlb_resp_t gtlb_resp;
-  logic       gtlb_fill_valid;
-  logic       gtlb_fill_ready;
-  gtlb_fill_t gtlb_fill;
-  logic       gwc_fill_valid;
-  logic       gwc_fill_ready;
-  gwc_fill_t  gwc_fill;
+  logic                                                       vswc_req_valid;
+  logic                                                       vswc_req_ready;
+  vswc_req_t                                                  vswc_req;
+  logic                                                       vswc_resp_valid;
+  vswc_resp_t                                                 vswc_resp;
+  logic                                                       vswc_fill_valid;
+  logic                                                       vswc_fill_ready;
+  vswc_fill_t                                                 vswc_fill;
+  logic                                                       gtlb_req_valid;
+  logic                                                       gtlb_req_ready;
+  gtlb_req_t                                                  gtlb_req;
+  logic                                                       gtlb_resp_valid;
+  gtlb_resp_t                                                 gtlb_resp;
+  logic                                                       gtlb_fill_valid;
+  logic                                                       gtlb_fill_ready;
+  gtlb_fill_t                                                 gtlb_fill;
+  logic                                                       gwc_fill_valid;
+  logic                                                       gwc_fill_ready;
+  gwc_fill_t                                                  gwc_fill;
 
   // fences
-  logic       [NUM_CORES-1:0]               fence_valid;
-  logic       [NUM_CORES-1:0]               fence_ready;
-  fence_req_t [NUM_CORES-1:0]               fence;
-  logic       [NUM_CORES-1:0]               fence_done;
-  logic       [NUM_CORES-1:0][REQ_ID_W-1:0] fence_done_id;
-  logic                                     cmd_valid;
-  fence_cmd_t                               cmd;
-  logic                                     cmd_status_valid;
-  logic                                     cmd_blocked;
-  ctx_kill_t                                kill;
-  va_probe_t                                va_probe;
-  gpa_probe_t                               gpa_probe;
-  logic                                     l2_probe_ready;
-  logic                                     l2_probe_done;
-  logic                                     gtlb_probe_ready;
-  logic                                     gtlb_probe_done;
+  logic          [        NUM_CORES-1:0]                      fence_valid;
+  logic          [        NUM_CORES-1:0]                      fence_ready;
+  fence_req_t    [        NUM_CORES-1:0]                      fence;
+  logic          [        NUM_CORES-1:0]                      fence_done;
+  logic          [        NUM_CORES-1:0][       REQ_ID_W-1:0] fence_done_id;
+  logic                                                       cmd_valid;
+  fence_cmd_t                                                 cmd;
+  logic                                                       cmd_status_valid;
+  logic                                                       cmd_blocked;
+  ctx_kill_t                                                  kill;
+  va_probe_t                                                  va_probe;
+  gpa_probe_t                                                 gpa_probe;
+  logic                                                       l2_probe_ready;
+  logic                                                       l2_probe_done;
+  logic                                                       gtlb_probe_ready;
+  logic                                                       gtlb_probe_done;
+  logic                                                       drain_req;
+  logic          [        NUM_CORES-1:0]                      drain_done;
 
   // scrubber
-  logic                                     ctx_urgent;
-  logic                                     sweep_start;
-  logic                                     sweep_done;
-  logic                                     scrub_urgent;
-  logic [L2_BANKS-1:0]                      l2_scrub_valid;
-  logic [L2_BANKS-1:0]                      l2_scrub_ready;
-  logic [L2_BANKS-1:0][$clog2(L2_SETS)-1:0] l2_scrub_set;
-  logic                                     gtlb_scrub_valid;
-  logic                                     gtlb_scrub_ready;
-  logic [$clog2(GTLB_SETS)-1:0]             gtlb_scrub_set;
+  logic                                                       ctx_urgent;
+  logic                                                       sweep_start;
+  logic                                                       sweep_done;
+  logic                                                       scrub_urgent;
+  logic          [         L2_BANKS-1:0]                      l2_scrub_valid;
+  logic          [         L2_BANKS-1:0]                      l2_scrub_ready;
+  logic          [         L2_BANKS-1:0][$clog2(L2_SETS)-1:0] l2_scrub_set;
+  logic                                                       gtlb_scrub_valid;
+  logic                                                       gtlb_scrub_ready;
+  logic          [$clog2(GTLB_SETS)-1:0]                      gtlb_scrub_set;
+
+  // the fence unit does not raise drains yet
+  assign drain_req = 1'b0;
 
   dkt_l1 u_l1 (
     .clk_i            (clk_i),
@@ -166,7 +173,9 @@ module dkt_top
     .fence_done_i     (fence_done),
     .fence_done_id_i  (fence_done_id),
     .kill_i           (kill),
-    .va_probe_i       (va_probe)
+    .va_probe_i       (va_probe),
+    .drain_req_i      (drain_req),
+    .drain_done_o     (drain_done)
   );
 
   dkt_ctx u_ctx (
@@ -386,5 +395,26 @@ module dkt_top
     .down_rx_flit_i    (down_rx_flit_i),
     .down_rx_credit_o  (down_rx_credit_o)
   );
+
+  // port checks
+`ifndef SYNTHESIS
+  localparam int unsigned DRAIN_OPEN_W = $clog2(DRAIN_DEPTH + 2);
+
+  logic [NUM_CORES-1:0][DRAIN_OPEN_W-1:0] drain_open_q;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_check
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        drain_open_q[core] <= '0;
+      end else begin
+        drain_open_q[core] <= drain_open_q[core] + DRAIN_OPEN_W'(drain_req)
+                            - DRAIN_OPEN_W'(drain_done[core]);
+      end
+    end
+
+    `DKT_ASSERT(DrainDoneAfterReq, drain_done[core] |-> drain_open_q[core] != '0)
+    `DKT_ASSERT(DrainOpenBound, drain_open_q[core] <= DRAIN_OPEN_W'(DRAIN_DEPTH))
+  end
+`endif
 
 endmodule

@@ -4,31 +4,31 @@ module dkt_l1_array
   import dkt_pkg::*;
   import dkt_l1_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // lookup
-    input  logic                  lookup_virt_i,
-    input  logic      [VPN_W-1:0] lookup_vpn_i,
-    input  logic                  lookup_taken_i,
-    output logic                  lookup_hit_o,
-    output tlb_data_t             lookup_data_o,
+  // lookup
+  input  logic                  lookup_virt_i,
+  input  logic      [VPN_W-1:0] lookup_vpn_i,
+  input  logic                  lookup_taken_i,
+  output logic                  lookup_hit_o,
+  output tlb_data_t             lookup_data_o,
 
-    // refill
-    input logic                  fill_valid_i,
-    input logic                  fill_virt_i,
-    input logic      [VPN_W-1:0] fill_vpn_i,
-    input tlb_data_t             fill_data_i,
+  // refill
+  input logic                  fill_valid_i,
+  input logic                  fill_virt_i,
+  input logic      [VPN_W-1:0] fill_vpn_i,
+  input tlb_data_t             fill_data_i,
 
-    // context changes, kills and probes
-    input ctx_bind_t [NUM_CUR-1:0] cur_bind_i,
-    input logic      [NUM_CUR-1:0] flush_i,
-    input logic      [NUM_CUR-1:0] flush_global_i,
-    // the g-stage flag of a kill does not concern combined entries
-    // verilator lint_off UNUSEDSIGNAL
-    input ctx_kill_t               kill_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input va_probe_t               va_probe_i
+  // context changes, kills and probes
+  input ctx_bind_t [NUM_CUR-1:0] cur_bind_i,
+  input logic      [NUM_CUR-1:0] flush_i,
+  input logic      [NUM_CUR-1:0] flush_global_i,
+  // the g-stage flag of a kill does not concern combined entries
+  // verilator lint_off UNUSEDSIGNAL
+  input ctx_kill_t               kill_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input va_probe_t               va_probe_i
 );
 
   logic      [L1_ENTRIES-1:0]            valid_d;
@@ -106,27 +106,27 @@ module dkt_l1_array
 
   // lookup result
   dkt_any_match #(
-      .WIDTH(L1_ENTRIES)
+    .WIDTH(L1_ENTRIES)
   ) u_hit_any (
-      .in_i (hit),
-      .any_o(lookup_hit_o)
+    .in_i (hit),
+    .any_o(lookup_hit_o)
   );
 
   dkt_l1_onehot_mux #(
-      .data_t(tlb_data_t),
-      .COUNT (L1_ENTRIES)
+    .data_t(tlb_data_t),
+    .COUNT (L1_ENTRIES)
   ) u_hit_mux (
-      .select_i(hit),
-      .data_i  (data_q),
-      .data_o  (lookup_data_o)
+    .select_i(hit),
+    .data_i  (data_q),
+    .data_o  (lookup_data_o)
   );
 
   // refill
   dkt_any_match #(
-      .WIDTH(L1_ENTRIES)
+    .WIDTH(L1_ENTRIES)
   ) u_overlap (
-      .in_i (same_virt & maint_hit),
-      .any_o(overlap)
+    .in_i (same_virt & maint_hit),
+    .any_o(overlap)
   );
 
   // a probe takes the compare port, so a refill in that cycle is dropped
@@ -134,21 +134,21 @@ module dkt_l1_array
 
   // victim is an invalid entry, else one not recently used
   dkt_find_first #(
-      .WIDTH(L1_ENTRIES)
+    .WIDTH(L1_ENTRIES)
   ) u_free (
-      .req_i  (~valid_q),
-      .grant_o(free_grant),
-      .index_o(free_index),
-      .found_o(free_found)
+    .req_i  (~valid_q),
+    .grant_o(free_grant),
+    .index_o(free_index),
+    .found_o(free_found)
   );
 
   dkt_find_first #(
-      .WIDTH(L1_ENTRIES)
+    .WIDTH(L1_ENTRIES)
   ) u_cold (
-      .req_i  (~used_q),
-      .grant_o(cold_grant),
-      .index_o(cold_index),
-      .found_o(cold_found)
+    .req_i  (~used_q),
+    .grant_o(cold_grant),
+    .index_o(cold_index),
+    .found_o(cold_found)
   );
 
   assign victim = free_found ? free_grant : cold_grant;
@@ -159,10 +159,10 @@ module dkt_l1_array
   assign used_next = used_q | used_set;
 
   dkt_all_done #(
-      .WIDTH(L1_ENTRIES)
+    .WIDTH(L1_ENTRIES)
   ) u_all_used (
-      .in_i  (used_next),
-      .done_o(all_used)
+    .in_i  (used_next),
+    .done_o(all_used)
   );
 
   assign used_d  = all_used ? used_set : used_next;

@@ -4,30 +4,30 @@ module dkt_l1_context
   import dkt_pkg::*;
   import dkt_l1_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // context compare of the first stage
-    input  logic      lookup_valid_i,
-    input  ctx_key_t  lookup_key_i,
-    input  logic      resolve_allowed_i,
-    output logic      lookup_match_o,
-    output ctx_bind_t lookup_bind_o,
+  // context compare of the first stage
+  input  logic      lookup_valid_i,
+  input  ctx_key_t  lookup_key_i,
+  input  logic      resolve_allowed_i,
+  output logic      lookup_match_o,
+  output ctx_bind_t lookup_bind_o,
 
-    // resolve through dkt_ctx
-    output logic      resolve_valid_o,
-    input  logic      resolve_ready_i,
-    output ctx_key_t  resolve_key_o,
-    input  logic      resolve_done_i,
-    input  ctx_bind_t resolve_bind_i,
+  // resolve through dkt_ctx
+  output logic      resolve_valid_o,
+  input  logic      resolve_ready_i,
+  output ctx_key_t  resolve_key_o,
+  input  logic      resolve_done_i,
+  input  ctx_bind_t resolve_bind_i,
 
-    // current contexts
-    output logic      [NUM_CUR-1:0] cur_valid_o,
-    output ctx_bind_t [NUM_CUR-1:0] cur_bind_o,
-    output logic      [NUM_CUR-1:0] flush_o,
-    output logic      [NUM_CUR-1:0] flush_global_o,
-    output logic                    rebind_o,
-    output ctx_ref_t  [NUM_CUR-1:0] cur_ref_o
+  // current contexts
+  output logic      [NUM_CUR-1:0] cur_valid_o,
+  output ctx_bind_t [NUM_CUR-1:0] cur_bind_o,
+  output logic      [NUM_CUR-1:0] flush_o,
+  output logic      [NUM_CUR-1:0] flush_global_o,
+  output logic                    rebind_o,
+  output ctx_ref_t  [NUM_CUR-1:0] cur_ref_o
 );
 
   resolve_state_e               state_d;

@@ -1,10 +1,10 @@
 module dkt_l1_onehot_mux #(
-    parameter type data_t = logic,
-    parameter int  COUNT  = 8
+  parameter type data_t = logic,
+  parameter int  COUNT  = 8
 ) (
-    input  logic  [COUNT-1:0] select_i,
-    input  data_t [COUNT-1:0] data_i,
-    output data_t             data_o
+  input  logic  [COUNT-1:0] select_i,
+  input  data_t [COUNT-1:0] data_i,
+  output data_t             data_o
 );
 
   localparam int WIDTH = $bits(data_t);
@@ -20,10 +20,10 @@ module dkt_l1_onehot_mux #(
     end
 
     dkt_any_match #(
-        .WIDTH(COUNT)
+      .WIDTH(COUNT)
     ) u_any (
-        .in_i (column),
-        .any_o(selected[bit_index])
+      .in_i (column),
+      .any_o(selected[bit_index])
     );
   end
 

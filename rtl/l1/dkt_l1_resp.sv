@@ -4,29 +4,37 @@ module dkt_l1_resp
   import dkt_pkg::*;
   import dkt_l1_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // hit pipeline
-    input  logic       pipe_valid_i,
-    input  core_resp_t pipe_resp_i,
-    output logic       pipe_taken_o,
+  // hit pipeline
+  input  logic       pipe_valid_i,
+  input  core_resp_t pipe_resp_i,
+  output logic       pipe_taken_o,
 
-    // miss slots
-    input  logic       [L1_SLOTS-1:0] slot_valid_i,
-    output logic       [L1_SLOTS-1:0] slot_grant_o,
-    output logic                      slot_taken_o,
-    input  core_resp_t                slot_resp_i,
+  // miss slots
+  input  logic       [L1_SLOTS-1:0] slot_valid_i,
+  output logic       [L1_SLOTS-1:0] slot_grant_o,
+  output logic                      slot_taken_o,
+  input  core_resp_t                slot_resp_i,
 
-    // fence completions
-    input logic                fence_done_i,
-    input logic [REQ_ID_W-1:0] fence_done_id_i,
+  // fence completions
+  input logic                fence_done_i,
+  input logic [REQ_ID_W-1:0] fence_done_id_i,
 
-    // core response
-    output logic       core_resp_valid_o,
-    input  logic       core_resp_ready_i,
-    output core_resp_t core_resp_o
+  // core response
+  output logic       core_resp_valid_o,
+  input  logic       core_resp_ready_i,
+  output core_resp_t core_resp_o,
+
+  // fence drains
+  input  logic drain_req_i,
+  output logic drain_done_o
 );
+
+  localparam int unsigned DRAIN_INDEX_W = $clog2(DRAIN_DEPTH);
+  localparam int unsigned DRAIN_COUNT_W = $clog2(DRAIN_DEPTH + 1);
+  localparam logic [DRAIN_INDEX_W-1:0] DRAIN_LAST = DRAIN_INDEX_W'(DRAIN_DEPTH - 1);
 
   logic       [         NUM_REQ_IDS-1:0] fence_pending_d;
   logic       [         NUM_REQ_IDS-1:0] fence_pending_q;
@@ -51,16 +59,31 @@ module dkt_l1_resp
   logic       [                     2:0] group_select;
   core_resp_t [                     2:0] group_resp;
 
+  logic                                  drain_new_q;
+  logic                                  drain_held_q;
+  logic                                  drain_new_port;
+  logic                                  drain_new_pipe;
+  logic                                  drain_new_done;
+  logic                                  drain_head_port;
+  logic                                  drain_head_pipe;
+  logic                                  drain_head_done;
+  logic                                  drain_push;
+  logic       [         DRAIN_DEPTH-1:0] wait_port_q;
+  logic       [         DRAIN_DEPTH-1:0] wait_pipe_q;
+  logic       [       DRAIN_INDEX_W-1:0] drain_head_q;
+  logic       [       DRAIN_INDEX_W-1:0] drain_tail_q;
+  logic       [       DRAIN_COUNT_W-1:0] drain_count_q;
+
   // fence completions wait in a per-id bit vector, the pulse is never refused
   assign fence_set = fence_done_i ? NUM_REQ_IDS'(1) << fence_done_id_i : '0;
 
   dkt_find_first #(
-      .WIDTH(NUM_REQ_IDS)
+    .WIDTH(NUM_REQ_IDS)
   ) u_fence_pick (
-      .req_i  (fence_pending_q),
-      .grant_o(pick_grant),
-      .index_o(pick_index),
-      .found_o(pick_found)
+    .req_i  (fence_pending_q),
+    .grant_o(pick_grant),
+    .index_o(pick_index),
+    .found_o(pick_found)
   );
 
   assign fence_taken = taken && grant[SOURCE_FENCE];
@@ -94,15 +117,15 @@ module dkt_l1_resp
   assign arb_request = lock_q ? RESP_SOURCES'(1) << lock_index_q : request;
 
   dkt_rr_arb #(
-      .WIDTH(RESP_SOURCES)
+    .WIDTH(RESP_SOURCES)
   ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (arb_request),
-      .advance_i(taken),
-      .grant_o  (grant),
-      .index_o  (grant_index),
-      .found_o  (found)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (arb_request),
+    .advance_i(taken),
+    .grant_o  (grant),
+    .index_o  (grant_index),
+    .found_o  (found)
   );
 
   assign taken = found && core_resp_ready_i;
@@ -128,15 +151,54 @@ module dkt_l1_resp
   assign group_resp[2] = fence_resp;
 
   dkt_l1_onehot_mux #(
-      .data_t(core_resp_t),
-      .COUNT (3)
+    .data_t(core_resp_t),
+    .COUNT (3)
   ) u_resp_mux (
-      .select_i(group_select),
-      .data_i  (group_resp),
-      .data_o  (core_resp_o)
+    .select_i(group_select),
+    .data_i  (group_resp),
+    .data_o  (core_resp_o)
   );
 
   assign core_resp_valid_o = found;
+
+  // fence drains
+  // a drain waits for the response held on the port at its edge and for the hit that the
+  // second stage holds just after it, each the first of its kind taken later, so one take
+  // clears that bit in every queued drain
+  assign drain_new_port = drain_held_q && !taken;
+  assign drain_new_pipe = pipe_valid_i && !pipe_taken_o;
+  assign drain_head_port = wait_port_q[drain_head_q] && !taken;
+  assign drain_head_pipe = wait_pipe_q[drain_head_q] && !pipe_taken_o;
+  assign drain_head_done = drain_count_q != '0 && !drain_head_port && !drain_head_pipe;
+  assign drain_new_done = drain_count_q == '0 && drain_new_q && !drain_new_port && !drain_new_pipe;
+  assign drain_push = drain_new_q && !drain_new_done;
+  assign drain_done_o = drain_head_done || drain_new_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_new_q   <= 1'b0;
+      drain_held_q  <= 1'b0;
+      wait_port_q   <= '0;
+      wait_pipe_q   <= '0;
+      drain_head_q  <= '0;
+      drain_tail_q  <= '0;
+      drain_count_q <= '0;
+    end else begin
+      drain_new_q  <= drain_req_i;
+      drain_held_q <= found && !core_resp_ready_i;
+      wait_port_q  <= taken ? '0 : wait_port_q;
+      wait_pipe_q  <= pipe_taken_o ? '0 : wait_pipe_q;
+      if (drain_push) begin
+        wait_port_q[drain_tail_q] <= drain_new_port;
+        wait_pipe_q[drain_tail_q] <= drain_new_pipe;
+        drain_tail_q <= drain_tail_q == DRAIN_LAST ? '0 : drain_tail_q + 1'b1;
+      end
+      if (drain_head_done) begin
+        drain_head_q <= drain_head_q == DRAIN_LAST ? '0 : drain_head_q + 1'b1;
+      end
+      drain_count_q <= drain_count_q + DRAIN_COUNT_W'(drain_push) - DRAIN_COUNT_W'(drain_head_done);
+    end
+  end
 
   `DKT_ASSERT(RespHeld, core_resp_valid_o && !core_resp_ready_i |=> core_resp_valid_o && $stable
                         (core_resp_o))
@@ -148,5 +210,29 @@ module dkt_l1_resp
   `DKT_ASSERT(FenceDoneIdKnown, fence_done_i |-> !$isunknown(fence_done_id_i))
   `DKT_ASSERT_KNOWN(RespValidKnown, core_resp_valid_o)
   `DKT_ASSERT(RespKnown, core_resp_valid_o |-> !$isunknown(core_resp_o))
+  `DKT_ASSERT_KNOWN(DrainReqKnown, drain_req_i)
+  `DKT_ASSERT_KNOWN(DrainDoneKnown, drain_done_o)
+  `DKT_ASSERT(DrainRoom,
+              drain_push |-> drain_count_q != DRAIN_COUNT_W'(DRAIN_DEPTH) || drain_head_done)
+
+  // drain requests against their answers
+`ifndef SYNTHESIS
+  logic [DRAIN_COUNT_W:0] drain_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_open_q <= '0;
+    end else begin
+      drain_open_q <= drain_open_q + (DRAIN_COUNT_W + 1)'(drain_req_i)
+                    - (DRAIN_COUNT_W + 1)'(drain_done_o);
+    end
+  end
+
+  `DKT_ASSERT(DrainDoneHasRequest, drain_done_o |-> drain_open_q != '0)
+  `DKT_ASSERT(DrainDepth, drain_open_q <= (DRAIN_COUNT_W + 1)'(DRAIN_DEPTH))
+  `DKT_ASSERT(
+      DrainQueueMatches,
+      drain_open_q == (DRAIN_COUNT_W + 1)'(drain_count_q) + (DRAIN_COUNT_W + 1)'(drain_new_q))
+`endif
 
 endmodule

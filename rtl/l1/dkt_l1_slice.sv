@@ -4,47 +4,49 @@ module dkt_l1_slice
   import dkt_pkg::*;
   import dkt_l1_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // core port
-    input  logic       core_req_valid_i,
-    output logic       core_req_ready_o,
-    input  core_req_t  core_req_i,
-    output logic       core_resp_valid_o,
-    input  logic       core_resp_ready_i,
-    output core_resp_t core_resp_o,
+  // core port
+  input  logic       core_req_valid_i,
+  output logic       core_req_ready_o,
+  input  core_req_t  core_req_i,
+  output logic       core_resp_valid_o,
+  input  logic       core_resp_ready_i,
+  output core_resp_t core_resp_o,
 
-    // context resolve and state
-    output logic                      resolve_valid_o,
-    input  logic                      resolve_ready_i,
-    output ctx_key_t                  resolve_key_o,
-    input  logic                      resolve_done_i,
-    input  ctx_bind_t                 resolve_bind_i,
-    input  ctx_state_t                ctx_state_i,
-    output ctx_ref_t   [ NUM_CUR-1:0] cur_ref_o,
-    output ctx_ref_t   [L1_SLOTS-1:0] slot_ref_o,
+  // context resolve and state
+  output logic                      resolve_valid_o,
+  input  logic                      resolve_ready_i,
+  output ctx_key_t                  resolve_key_o,
+  input  logic                      resolve_done_i,
+  input  ctx_bind_t                 resolve_bind_i,
+  input  ctx_state_t                ctx_state_i,
+  output ctx_ref_t   [ NUM_CUR-1:0] cur_ref_o,
+  output ctx_ref_t   [L1_SLOTS-1:0] slot_ref_o,
 
-    // l2 lookups
-    output logic     l2_req_valid_o,
-    input  logic     l2_req_ready_i,
-    output l2_req_t  l2_req_o,
-    input  logic     l2_resp_valid_i,
-    input  l2_resp_t l2_resp_i,
+  // l2 lookups
+  output logic     l2_req_valid_o,
+  input  logic     l2_req_ready_i,
+  output l2_req_t  l2_req_o,
+  input  logic     l2_resp_valid_i,
+  input  l2_resp_t l2_resp_i,
 
-    // walk results for this core
-    input logic                        walk_valid_i,
-    input logic         [L1_SLOTS-1:0] walk_slots_i,
-    input walk_result_t                walk_result_i,
+  // walk results for this core
+  input logic                        walk_valid_i,
+  input logic         [L1_SLOTS-1:0] walk_slots_i,
+  input walk_result_t                walk_result_i,
 
-    // fences
-    output logic                      fence_valid_o,
-    input  logic                      fence_ready_i,
-    output fence_req_t                fence_o,
-    input  logic                      fence_done_i,
-    input  logic       [REQ_ID_W-1:0] fence_done_id_i,
-    input  ctx_kill_t                 kill_i,
-    input  va_probe_t                 va_probe_i
+  // fences
+  output logic                      fence_valid_o,
+  input  logic                      fence_ready_i,
+  output fence_req_t                fence_o,
+  input  logic                      fence_done_i,
+  input  logic       [REQ_ID_W-1:0] fence_done_id_i,
+  input  ctx_kill_t                 kill_i,
+  input  va_probe_t                 va_probe_i,
+  input  logic                      drain_req_i,
+  output logic                      drain_done_o
 );
 
   logic                                      active_q;
@@ -128,43 +130,43 @@ module dkt_l1_slice
   assign needs_ctx = !decode.identity && !decode.fault;
 
   dkt_l1_context u_context (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .lookup_valid_i   (s1_valid_q && needs_ctx),
-      .lookup_key_i     (decode.key),
-      .resolve_allowed_i(s2_free),
-      .lookup_match_o   (ctx_match),
-      .lookup_bind_o    (ctx_bind),
-      .resolve_valid_o  (resolve_valid_o),
-      .resolve_ready_i  (resolve_ready_i),
-      .resolve_key_o    (resolve_key_o),
-      .resolve_done_i   (resolve_done_i),
-      .resolve_bind_i   (resolve_bind_i),
-      .cur_valid_o      (cur_valid),
-      .cur_bind_o       (cur_bind),
-      .flush_o          (flush),
-      .flush_global_o   (flush_global),
-      .rebind_o         (rebind),
-      .cur_ref_o        (cur_ref_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .lookup_valid_i   (s1_valid_q && needs_ctx),
+    .lookup_key_i     (decode.key),
+    .resolve_allowed_i(s2_free),
+    .lookup_match_o   (ctx_match),
+    .lookup_bind_o    (ctx_bind),
+    .resolve_valid_o  (resolve_valid_o),
+    .resolve_ready_i  (resolve_ready_i),
+    .resolve_key_o    (resolve_key_o),
+    .resolve_done_i   (resolve_done_i),
+    .resolve_bind_i   (resolve_bind_i),
+    .cur_valid_o      (cur_valid),
+    .cur_bind_o       (cur_bind),
+    .flush_o          (flush),
+    .flush_global_o   (flush_global),
+    .rebind_o         (rebind),
+    .cur_ref_o        (cur_ref_o)
   );
 
   dkt_l1_array u_array (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .lookup_virt_i (s1_q.virt),
-      .lookup_vpn_i  (decode.vpn),
-      .lookup_taken_i(s1_advance && needs_ctx),
-      .lookup_hit_o  (lookup_hit),
-      .lookup_data_o (lookup_data),
-      .fill_valid_i  (fill_valid),
-      .fill_virt_i   (fill_virt),
-      .fill_vpn_i    (fill_vpn),
-      .fill_data_i   (fill_data),
-      .cur_bind_i    (cur_bind),
-      .flush_i       (flush),
-      .flush_global_i(flush_global),
-      .kill_i        (kill_i),
-      .va_probe_i    (va_probe_i)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .lookup_virt_i (s1_q.virt),
+    .lookup_vpn_i  (decode.vpn),
+    .lookup_taken_i(s1_advance && needs_ctx),
+    .lookup_hit_o  (lookup_hit),
+    .lookup_data_o (lookup_data),
+    .fill_valid_i  (fill_valid),
+    .fill_virt_i   (fill_virt),
+    .fill_vpn_i    (fill_vpn),
+    .fill_data_i   (fill_data),
+    .cur_bind_i    (cur_bind),
+    .flush_i       (flush),
+    .flush_global_i(flush_global),
+    .kill_i        (kill_i),
+    .va_probe_i    (va_probe_i)
   );
 
   // a context miss holds the first stage until the resolve rebinds the register
@@ -259,51 +261,53 @@ module dkt_l1_slice
   end
 
   dkt_l1_slots u_slots (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .alloc_valid_i  (alloc_valid),
-      .alloc_i        (alloc),
-      .alloc_ready_o  (alloc_ready),
-      .l2_req_valid_o (l2_req_valid_o),
-      .l2_req_ready_i (l2_req_ready_i),
-      .l2_req_o       (l2_req_o),
-      .l2_resp_valid_i(l2_resp_valid_i),
-      .l2_resp_i      (l2_resp_i),
-      .walk_valid_i   (walk_valid_i),
-      .walk_slots_i   (walk_slots_i),
-      .walk_result_i  (walk_result_i),
-      .ctx_state_i    (ctx_state_i),
-      .cur_valid_i    (cur_valid),
-      .cur_bind_i     (cur_bind),
-      .rebind_i       (rebind),
-      .kill_i         (kill_i),
-      .va_probe_i     (va_probe_i),
-      .fill_valid_o   (fill_valid),
-      .fill_virt_o    (fill_virt),
-      .fill_vpn_o     (fill_vpn),
-      .fill_data_o    (fill_data),
-      .resp_valid_o   (slot_valid),
-      .resp_grant_i   (slot_grant),
-      .resp_taken_i   (slot_taken),
-      .resp_o         (slot_resp),
-      .slot_ref_o     (slot_ref_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .alloc_valid_i  (alloc_valid),
+    .alloc_i        (alloc),
+    .alloc_ready_o  (alloc_ready),
+    .l2_req_valid_o (l2_req_valid_o),
+    .l2_req_ready_i (l2_req_ready_i),
+    .l2_req_o       (l2_req_o),
+    .l2_resp_valid_i(l2_resp_valid_i),
+    .l2_resp_i      (l2_resp_i),
+    .walk_valid_i   (walk_valid_i),
+    .walk_slots_i   (walk_slots_i),
+    .walk_result_i  (walk_result_i),
+    .ctx_state_i    (ctx_state_i),
+    .cur_valid_i    (cur_valid),
+    .cur_bind_i     (cur_bind),
+    .rebind_i       (rebind),
+    .kill_i         (kill_i),
+    .va_probe_i     (va_probe_i),
+    .fill_valid_o   (fill_valid),
+    .fill_virt_o    (fill_virt),
+    .fill_vpn_o     (fill_vpn),
+    .fill_data_o    (fill_data),
+    .resp_valid_o   (slot_valid),
+    .resp_grant_i   (slot_grant),
+    .resp_taken_i   (slot_taken),
+    .resp_o         (slot_resp),
+    .slot_ref_o     (slot_ref_o)
   );
 
   dkt_l1_resp u_resp (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .pipe_valid_i     (pipe_valid),
-      .pipe_resp_i      (pipe_resp),
-      .pipe_taken_o     (pipe_taken),
-      .slot_valid_i     (slot_valid),
-      .slot_grant_o     (slot_grant),
-      .slot_taken_o     (slot_taken),
-      .slot_resp_i      (slot_resp),
-      .fence_done_i     (fence_done_i),
-      .fence_done_id_i  (fence_done_id_i),
-      .core_resp_valid_o(core_resp_valid_o),
-      .core_resp_ready_i(core_resp_ready_i),
-      .core_resp_o      (core_resp_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .pipe_valid_i     (pipe_valid),
+    .pipe_resp_i      (pipe_resp),
+    .pipe_taken_o     (pipe_taken),
+    .slot_valid_i     (slot_valid),
+    .slot_grant_o     (slot_grant),
+    .slot_taken_o     (slot_taken),
+    .slot_resp_i      (slot_resp),
+    .fence_done_i     (fence_done_i),
+    .fence_done_id_i  (fence_done_id_i),
+    .core_resp_valid_o(core_resp_valid_o),
+    .core_resp_ready_i(core_resp_ready_i),
+    .core_resp_o      (core_resp_o),
+    .drain_req_i      (drain_req_i),
+    .drain_done_o     (drain_done_o)
   );
 
   // request ids in flight, for the response checks

@@ -4,50 +4,50 @@ module dkt_l1_slots
   import dkt_pkg::*;
   import dkt_l1_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // allocation from the second stage
-    input  logic       alloc_valid_i,
-    input  alloc_req_t alloc_i,
-    output logic       alloc_ready_o,
+  // allocation from the second stage
+  input  logic       alloc_valid_i,
+  input  alloc_req_t alloc_i,
+  output logic       alloc_ready_o,
 
-    // l2 lookups
-    output logic     l2_req_valid_o,
-    input  logic     l2_req_ready_i,
-    output l2_req_t  l2_req_o,
-    input  logic     l2_resp_valid_i,
-    input  l2_resp_t l2_resp_i,
+  // l2 lookups
+  output logic     l2_req_valid_o,
+  input  logic     l2_req_ready_i,
+  output l2_req_t  l2_req_o,
+  input  logic     l2_resp_valid_i,
+  input  l2_resp_t l2_resp_i,
 
-    // walk results for this core
-    input logic                        walk_valid_i,
-    input logic         [L1_SLOTS-1:0] walk_slots_i,
-    input walk_result_t                walk_result_i,
+  // walk results for this core
+  input logic                        walk_valid_i,
+  input logic         [L1_SLOTS-1:0] walk_slots_i,
+  input walk_result_t                walk_result_i,
 
-    // contexts
-    // slots read the vs and context epochs and size bits, and the context masks only
-    // verilator lint_off UNUSEDSIGNAL
-    input ctx_state_t               ctx_state_i,
-    input ctx_kill_t                kill_i,
-    input va_probe_t                va_probe_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input logic       [NUM_CUR-1:0] cur_valid_i,
-    input ctx_bind_t  [NUM_CUR-1:0] cur_bind_i,
-    input logic                     rebind_i,
+  // contexts
+  // slots read the vs and context epochs and size bits, and the context masks only
+  // verilator lint_off UNUSEDSIGNAL
+  input ctx_state_t               ctx_state_i,
+  input ctx_kill_t                kill_i,
+  input va_probe_t                va_probe_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input logic       [NUM_CUR-1:0] cur_valid_i,
+  input ctx_bind_t  [NUM_CUR-1:0] cur_bind_i,
+  input logic                     rebind_i,
 
-    // refill
-    output logic                  fill_valid_o,
-    output logic                  fill_virt_o,
-    output logic      [VPN_W-1:0] fill_vpn_o,
-    output tlb_data_t             fill_data_o,
+  // refill
+  output logic                  fill_valid_o,
+  output logic                  fill_virt_o,
+  output logic      [VPN_W-1:0] fill_vpn_o,
+  output tlb_data_t             fill_data_o,
 
-    // responses
-    output logic       [L1_SLOTS-1:0] resp_valid_o,
-    input  logic       [L1_SLOTS-1:0] resp_grant_i,
-    input  logic                      resp_taken_i,
-    output core_resp_t                resp_o,
+  // responses
+  output logic       [L1_SLOTS-1:0] resp_valid_o,
+  input  logic       [L1_SLOTS-1:0] resp_grant_i,
+  input  logic                      resp_taken_i,
+  output core_resp_t                resp_o,
 
-    output ctx_ref_t [L1_SLOTS-1:0] slot_ref_o
+  output ctx_ref_t [L1_SLOTS-1:0] slot_ref_o
 );
 
   typedef logic [L1_SLOTS-1:0] slot_vec_t;
@@ -80,6 +80,7 @@ module dkt_l1_slots
   req_attr_t [L1_SLOTS-1:0] attr_q;
   slot_vec_t force_q;
   slot_vec_t nofill_q;
+  slot_vec_t redo_q;
   slot_vec_t from_walk_q;
   slot_vec_t fill_pending_d;
   slot_vec_t fill_pending_q;
@@ -103,6 +104,9 @@ module dkt_l1_slots
   slot_vec_t own_l2;
   slot_vec_t own_walk;
   slot_vec_t own;
+  slot_vec_t stale;
+  slot_vec_t kept;
+  slot_vec_t discard;
   slot_vec_t follow_gets;
   slot_vec_t src_walk;
   slot_vec_t result_write;
@@ -152,11 +156,11 @@ module dkt_l1_slots
                           && attr_q[slot].vpn == alloc_i.attr.vpn;
 
     assign own_walk[slot] = walk_valid_i && walk_slots_i[slot];
-    assign follow_gets[slot] = state_q[slot] == SLOT_FOLLOW && own[link_q[slot]];
+    assign follow_gets[slot] = state_q[slot] == SLOT_FOLLOW && kept[link_q[slot]];
     assign src_walk[slot] = (state_q[slot] == SLOT_WAIT && own_walk[slot])
                          || (state_q[slot] == SLOT_FOLLOW && own_walk[link_q[slot]])
                          || (alloc_here[slot] && new_walk);
-    assign result_write[slot] = (state_q[slot] == SLOT_WAIT && own[slot]) || follow_gets[slot]
+    assign result_write[slot] = (state_q[slot] == SLOT_WAIT && kept[slot]) || follow_gets[slot]
                              || (alloc_here[slot] && new_gets);
 
     assign check[slot] = check_attr(attr_q[slot], result_q[slot]);
@@ -164,6 +168,14 @@ module dkt_l1_slots
 
     assign mark[slot] = mark_vmid[attr_q[slot].binding.vmid_idx]
                      || mark_ctx[attr_q[slot].binding.ctx_idx];
+
+    // a result formed before a covering fence is dropped and looked up again, unless it is
+    // already on the core port
+    assign stale[slot] = redo_q[slot] || mark[slot];
+    assign kept[slot] = own[slot] && !stale[slot];
+    assign discard[slot] = (state_q[slot] == SLOT_WAIT && own[slot] && stale[slot])
+                        || (state_q[slot] == SLOT_RESULT && mark[slot])
+                        || (state_q[slot] == SLOT_READY && mark[slot] && !resp_grant_i[slot]);
 
     assign fill_want[slot] = !nofill_q[slot]
                           && ((state_q[slot] == SLOT_RESULT
@@ -197,12 +209,12 @@ module dkt_l1_slots
 
   // allocation
   dkt_find_first #(
-      .WIDTH(L1_SLOTS)
+    .WIDTH(L1_SLOTS)
   ) u_alloc (
-      .req_i  (free),
-      .grant_o(alloc_grant),
-      .index_o(alloc_index),
-      .found_o(alloc_ready_o)
+    .req_i  (free),
+    .grant_o(alloc_grant),
+    .index_o(alloc_index),
+    .found_o(alloc_ready_o)
   );
 
   assign alloc_take = alloc_valid_i && alloc_ready_o;
@@ -210,12 +222,12 @@ module dkt_l1_slots
 
   // a miss to the page of an open primary follows it
   dkt_find_first #(
-      .WIDTH(L1_SLOTS)
+    .WIDTH(L1_SLOTS)
   ) u_primary (
-      .req_i  (open & same_page & {L1_SLOTS{!alloc_i.force_walk}}),
-      .grant_o(primary_grant),
-      .index_o(primary_index),
-      .found_o(secondary)
+    .req_i  (open & same_page & {L1_SLOTS{!alloc_i.force_walk}}),
+    .grant_o(primary_grant),
+    .index_o(primary_index),
+    .found_o(secondary)
   );
 
   // incoming results, followers copy the result of their primary in the same cycle
@@ -223,17 +235,17 @@ module dkt_l1_slots
   assign own = own_l2 | own_walk;
 
   dkt_any_match #(
-      .WIDTH(L1_SLOTS)
+    .WIDTH(L1_SLOTS)
   ) u_new_gets (
-      .in_i (primary_grant & own),
-      .any_o(new_gets)
+    .in_i (primary_grant & kept),
+    .any_o(new_gets)
   );
 
   dkt_any_match #(
-      .WIDTH(L1_SLOTS)
+    .WIDTH(L1_SLOTS)
   ) u_new_walk (
-      .in_i (primary_grant & own_walk),
-      .any_o(new_walk)
+    .in_i (primary_grant & own_walk),
+    .any_o(new_walk)
   );
 
   always_comb begin
@@ -245,24 +257,24 @@ module dkt_l1_slots
 
   // l2 request register, waiting slots go before a new miss
   dkt_rr_arb #(
-      .WIDTH(L1_SLOTS)
+    .WIDTH(L1_SLOTS)
   ) u_send_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (send),
-      .advance_i(load_slot),
-      .grant_o  (send_grant),
-      .index_o  (send_index),
-      .found_o  (send_found)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (send),
+    .advance_i(load_slot),
+    .grant_o  (send_grant),
+    .index_o  (send_index),
+    .found_o  (send_found)
   );
 
   dkt_l1_onehot_mux #(
-      .data_t(send_view_t),
-      .COUNT (L1_SLOTS)
+    .data_t(send_view_t),
+    .COUNT (L1_SLOTS)
   ) u_send_mux (
-      .select_i(send_grant),
-      .data_i  (send_views),
-      .data_o  (send_view)
+    .select_i(send_grant),
+    .data_i  (send_views),
+    .data_o  (send_view)
   );
 
   assign l2_free   = !l2_valid_q || l2_req_ready_i;
@@ -314,24 +326,24 @@ module dkt_l1_slots
 
   // refill select, one per cycle, a slot that has answered is held until its refill is taken
   dkt_rr_arb #(
-      .WIDTH(L1_SLOTS)
+    .WIDTH(L1_SLOTS)
   ) u_fill_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (fill_want),
-      .advance_i(fill_found),
-      .grant_o  (fill_grant),
-      .index_o  (fill_index),
-      .found_o  (fill_found)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (fill_want),
+    .advance_i(fill_found),
+    .grant_o  (fill_grant),
+    .index_o  (fill_index),
+    .found_o  (fill_found)
   );
 
   dkt_l1_onehot_mux #(
-      .data_t(fill_view_t),
-      .COUNT (L1_SLOTS)
+    .data_t(fill_view_t),
+    .COUNT (L1_SLOTS)
   ) u_fill_mux (
-      .select_i(fill_grant),
-      .data_i  (fill_views),
-      .data_o  (fill_view)
+    .select_i(fill_grant),
+    .data_i  (fill_views),
+    .data_o  (fill_view)
   );
 
   always_comb begin
@@ -400,7 +412,7 @@ module dkt_l1_slots
         end
         SLOT_WAIT: begin
           if (own[slot]) begin
-            state_d[slot] = SLOT_RESULT;
+            state_d[slot] = stale[slot] ? SLOT_SEND : SLOT_RESULT;
           end
         end
         SLOT_FOLLOW: begin
@@ -409,11 +421,13 @@ module dkt_l1_slots
           end
         end
         SLOT_RESULT: begin
-          state_d[slot] = to_force[slot] ? SLOT_SEND : SLOT_READY;
+          state_d[slot] = to_force[slot] || discard[slot] ? SLOT_SEND : SLOT_READY;
         end
         SLOT_READY: begin
           if (freed[slot]) begin
             state_d[slot] = fill_owed[slot] ? SLOT_FILL : SLOT_FREE;
+          end else if (discard[slot]) begin
+            state_d[slot] = SLOT_SEND;
           end
         end
         SLOT_FILL: begin
@@ -434,6 +448,7 @@ module dkt_l1_slots
         state_q[slot]        <= SLOT_FREE;
         force_q[slot]        <= 1'b0;
         nofill_q[slot]       <= 1'b0;
+        redo_q[slot]         <= 1'b0;
         from_walk_q[slot]    <= 1'b0;
         fill_pending_q[slot] <= 1'b0;
         link_q[slot]         <= '0;
@@ -442,13 +457,17 @@ module dkt_l1_slots
         state_q[slot]        <= state_d[slot];
         fill_pending_q[slot] <= fill_pending_d[slot];
 
+        // a lookup issued from now on comes after the fence, so a discard clears no-fill
         if (alloc_here[slot]) begin
           attr_q[slot]   <= alloc_i.attr;
           force_q[slot]  <= alloc_i.force_walk;
           nofill_q[slot] <= mark_new;
+          redo_q[slot]   <= 1'b0;
           link_q[slot]   <= primary_index;
         end else begin
-          nofill_q[slot] <= state_d[slot] != SLOT_FREE && (nofill_q[slot] || mark[slot]);
+          nofill_q[slot] <= state_d[slot] != SLOT_FREE && !discard[slot]
+                         && (nofill_q[slot] || mark[slot]);
+          redo_q[slot] <= state_q[slot] == SLOT_WAIT && !own[slot] && stale[slot];
           if (state_q[slot] == SLOT_RESULT && to_force[slot]) begin
             force_q[slot] <= 1'b1;
           end
@@ -472,12 +491,12 @@ module dkt_l1_slots
 
   // response of the granted slot
   dkt_l1_onehot_mux #(
-      .data_t(resp_view_t),
-      .COUNT (L1_SLOTS)
+    .data_t(resp_view_t),
+    .COUNT (L1_SLOTS)
   ) u_resp_mux (
-      .select_i(resp_grant_i),
-      .data_i  (resp_views),
-      .data_o  (resp_view)
+    .select_i(resp_grant_i),
+    .data_i  (resp_views),
+    .data_o  (resp_view)
   );
 
   assign resp_o = translation_response(
@@ -504,6 +523,34 @@ module dkt_l1_slots
   `DKT_ASSERT_KNOWN(FillValidKnown, fill_valid_o)
   `DKT_ASSERT_KNOWN(AllocReadyKnown, alloc_ready_o)
 
+  // results a covering fence made stale, tracked apart from the slot states
+`ifndef SYNTHESIS
+  slot_vec_t fenced_q;
+  slot_vec_t reissue;
+
+  assign reissue = load_slot ? send_grant : '0;
+
+  for (genvar slot = 0; slot < L1_SLOTS; slot++) begin : g_fenced
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fenced_q[slot] <= 1'b0;
+      end else if (alloc_here[slot] || reissue[slot] || state_d[slot] == SLOT_FREE) begin
+        fenced_q[slot] <= 1'b0;
+      end else if (mark[slot] && (state_q[slot] == SLOT_WAIT || state_q[slot] == SLOT_RESULT
+                               || (state_q[slot] == SLOT_READY && !resp_grant_i[slot]))) begin
+        fenced_q[slot] <= 1'b1;
+      end
+    end
+
+    `DKT_ASSERT(StaleNeverPresented, resp_grant_i[slot] |-> !fenced_q[slot])
+    `DKT_ASSERT(StaleLookupDropped,
+                state_q[slot] == SLOT_WAIT && result_write[slot] |-> !fenced_q[slot] && !mark[slot])
+    `DKT_ASSERT(FollowerSkipsStale, follow_gets[slot] |-> !fenced_q[link_q[slot]])
+    `DKT_ASSERT(SecondarySkipsStale,
+                alloc_here[slot] && new_gets |-> (primary_grant & fenced_q) == '0)
+  end
+`endif
+
   for (genvar slot = 0; slot < L1_SLOTS; slot++) begin : g_slot_check
     `DKT_ASSERT(FollowerHasPrimary,
                 state_q[slot] == SLOT_FOLLOW
@@ -511,8 +558,10 @@ module dkt_l1_slots
                                     || state_q[link_q[slot]] == SLOT_WAIT)
     `DKT_ASSERT(WalkOnlyToWaiting, own_walk[slot] |-> state_q[slot] == SLOT_WAIT)
     `DKT_ASSERT(OneResultPerSlot, !(own_l2[slot] && own_walk[slot]))
-    `DKT_ASSERT(FreeSlotClean,
-                state_q[slot] == SLOT_FREE |-> !nofill_q[slot] && !fill_pending_q[slot])
+    `DKT_ASSERT(
+        FreeSlotClean,
+        state_q[slot] == SLOT_FREE |-> !nofill_q[slot] && !fill_pending_q[slot] && !redo_q[slot])
+    `DKT_ASSERT(RedoOnlyWaiting, redo_q[slot] |-> state_q[slot] == SLOT_WAIT && nofill_q[slot])
   end
 
 endmodule
