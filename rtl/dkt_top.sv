@@ -399,21 +399,146 @@ module dkt_top
   // port checks
 `ifndef SYNTHESIS
   localparam int unsigned DRAIN_OPEN_W = $clog2(DRAIN_DEPTH + 2);
+  localparam int unsigned CREDIT_W = $clog2(SDN_CREDITS + 1);
+  localparam int unsigned R_STALL_LIMIT = 4;
+  localparam int unsigned R_STALL_W = $clog2(R_STALL_LIMIT + 2);
+  localparam int unsigned LINKS = 2 * (NUM_CHILDREN + 1);
 
+  // credit bit of each message class
+  localparam int unsigned CLASS_REQUEST = 0;
+  localparam int unsigned CLASS_RESPONSE = 1;
+
+  // terms of the properties are declared at module level, because the simulator samples
+  // nets declared inside generate blocks after the clock edge
+  logic [NUM_CORES-1:0] req_wait;
+  logic [NUM_CORES-1:0] resp_wait;
+  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] open_set;
+  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] open_clear;
+  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] resp_open_q;
   logic [NUM_CORES-1:0][DRAIN_OPEN_W-1:0] drain_open_q;
+  logic [NUM_WALKERS-1:0] read_open_q;
+  logic [NUM_WALKERS-1:0] read_set;
+  logic [NUM_WALKERS-1:0] read_clear;
+  logic [R_STALL_W-1:0] r_stall_q;
+  logic ar_single_beat;
 
+  // core ports
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_check
+    assign req_wait[core] = core_req_valid_i[core] && !core_req_ready_o[core];
+    assign resp_wait[core] = core_resp_valid_o[core] && !core_resp_ready_i[core];
+
+    assign open_set[core] = core_req_valid_i[core] && core_req_ready_o[core]
+                    ? NUM_REQ_IDS'(1) << core_req_i[core].id : '0;
+    assign open_clear[core] = core_resp_valid_o[core] && core_resp_ready_i[core]
+                      ? NUM_REQ_IDS'(1) << core_resp_o[core].id : '0;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        resp_open_q[core]  <= '0;
         drain_open_q[core] <= '0;
       end else begin
+        resp_open_q[core] <= (resp_open_q[core] & ~open_clear[core]) | open_set[core];
         drain_open_q[core] <= drain_open_q[core] + DRAIN_OPEN_W'(drain_req)
                             - DRAIN_OPEN_W'(drain_done[core]);
       end
     end
 
+    `DKT_ASSUME(CoreReqHeld, req_wait[core] |=> core_req_valid_i[core] && $stable(core_req_i[core]))
+    `DKT_ASSUME(CoreReqIdFree, (open_set[core] & resp_open_q[core] & ~open_clear[core]) == '0)
+    `DKT_ASSERT(CoreRespHeld,
+                resp_wait[core] |=> core_resp_valid_o[core] && $stable(core_resp_o[core]))
+    `DKT_ASSERT(CoreRespHasReq, core_resp_valid_o[core] |-> resp_open_q[core][core_resp_o[core].id])
+    `DKT_ASSERT_KNOWN(CoreReadyKnown, core_req_ready_o[core])
+    `DKT_ASSERT_KNOWN(CoreRespValidKnown, core_resp_valid_o[core])
+    `DKT_ASSERT(CoreRespKnown, core_resp_valid_o[core] |-> !$isunknown(core_resp_o[core]))
     `DKT_ASSERT(DrainDoneAfterReq, drain_done[core] |-> drain_open_q[core] != '0)
     `DKT_ASSERT(DrainOpenBound, drain_open_q[core] <= DRAIN_OPEN_W'(DRAIN_DEPTH))
+  end
+
+  // axi reads, one per id
+  assign ar_single_beat = axi_ar_o.len == '0 && axi_ar_o.size == 3'd3 && axi_ar_o.burst == 2'b01
+                       && axi_ar_o.addr[2:0] == '0;
+  assign read_set = axi_ar_valid_o && axi_ar_ready_i ? NUM_WALKERS'(1) << axi_ar_o.id : '0;
+  assign read_clear = axi_r_valid_i && axi_r_ready_o ? NUM_WALKERS'(1) << axi_r_i.id : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_open_q <= '0;
+      r_stall_q   <= '0;
+    end else begin
+      read_open_q <= (read_open_q & ~read_clear) | read_set;
+      r_stall_q   <= read_open_q != '0 && !axi_r_ready_o ? r_stall_q + 1'b1 : '0;
+    end
+  end
+
+  `DKT_ASSERT(ArHeld, axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable(axi_ar_o))
+  `DKT_ASSERT(ArIdInRange, axi_ar_valid_o |-> 32'(axi_ar_o.id) < NUM_WALKERS)
+  `DKT_ASSERT(ArOnePerId, axi_ar_valid_o |-> !read_open_q[axi_ar_o.id] || read_clear[axi_ar_o.id])
+  `DKT_ASSERT(ArSingleBeat, axi_ar_valid_o |-> ar_single_beat)
+  `DKT_ASSERT(RReadyStall, r_stall_q <= R_STALL_W'(R_STALL_LIMIT))
+  `DKT_ASSUME(RHeld, axi_r_valid_i && !axi_r_ready_o |=> axi_r_valid_i && $stable(axi_r_i))
+  `DKT_ASSUME(RHasRead, axi_r_valid_i |-> read_open_q[axi_r_i.id] && axi_r_i.last)
+  `DKT_ASSERT_KNOWN(ArValidKnown, axi_ar_valid_o)
+  `DKT_ASSERT(ArKnown, axi_ar_valid_o |-> !$isunknown(axi_ar_o))
+  `DKT_ASSERT_KNOWN(RReadyKnown, axi_r_ready_o)
+
+  // shootdown credits, counted as the sender of each link direction sees them
+  logic [LINKS-1:0] link_send;
+  sdn_flit_t [LINKS-1:0] link_flit;
+  logic [LINKS-1:0][SDN_CLASSES-1:0] link_credit;
+  logic [LINKS-1:0][SDN_CLASSES-1:0] link_class_sent;
+  logic [LINKS-1:0][SDN_CLASSES-1:0][CREDIT_W-1:0] credits_d;
+  logic [LINKS-1:0][SDN_CLASSES-1:0][CREDIT_W-1:0] credits_q;
+
+  always_comb begin
+    link_send[0]   = up_tx_valid_o;
+    link_flit[0]   = up_tx_flit_o;
+    link_credit[0] = up_tx_credit_i;
+    link_send[1]   = up_rx_valid_i;
+    link_flit[1]   = up_rx_flit_i;
+    link_credit[1] = up_rx_credit_o;
+    for (int child = 0; child < NUM_CHILDREN; child++) begin
+      link_send[2*child+2]   = down_tx_valid_o[child];
+      link_flit[2*child+2]   = down_tx_flit_o[child];
+      link_credit[2*child+2] = down_tx_credit_i[child];
+      link_send[2*child+3]   = down_rx_valid_i[child];
+      link_flit[2*child+3]   = down_rx_flit_i[child];
+      link_credit[2*child+3] = down_rx_credit_o[child];
+    end
+  end
+
+  for (genvar link = 0; link < LINKS; link++) begin : g_link_check
+    for (genvar class_index = 0; class_index < SDN_CLASSES; class_index++) begin : g_class
+      logic request_class;
+
+      assign request_class = is_request_class(link_flit[link].msg);
+      assign link_class_sent[link][class_index] = link_send[link] && (request_class
+          ? class_index == CLASS_REQUEST : class_index == CLASS_RESPONSE);
+      assign credits_d[link][class_index] = credits_q[link][class_index]
+          - CREDIT_W'(link_class_sent[link][class_index])
+          + CREDIT_W'(link_credit[link][class_index]);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          credits_q[link][class_index] <= CREDIT_W'(SDN_CREDITS);
+        end else begin
+          credits_q[link][class_index] <= credits_d[link][class_index];
+        end
+      end
+
+      // the block is the sender on tx links and returns the credits on rx links
+      if (link % 2 == 0) begin : g_tx
+        `DKT_ASSERT(SendWithCredit,
+                    link_class_sent[link][class_index] |-> credits_q[link][class_index] != '0)
+        `DKT_ASSUME(CreditReturned, credits_d[link][class_index] <= CREDIT_W'(SDN_CREDITS))
+      end else begin : g_rx
+        `DKT_ASSUME(SendWithCredit,
+                    link_class_sent[link][class_index] |-> credits_q[link][class_index] != '0)
+        `DKT_ASSERT(CreditReturned, credits_d[link][class_index] <= CREDIT_W'(SDN_CREDITS))
+      end
+    end
+    `DKT_ASSERT_KNOWN(LinkValidKnown, link_send[link])
+    `DKT_ASSERT_KNOWN(LinkCreditKnown, link_credit[link])
   end
 `endif
 
