@@ -238,6 +238,11 @@ that edge and the hit that the second stage held just after it. A slice that
 holds neither answers in the next cycle. A take and the pulse it releases can
 fall in the same cycle. Up to DRAIN_DEPTH (16) drains can be outstanding.
 
+A refill offered in a cycle with an address probe waits one cycle, because the
+probe uses the array's second compare port, and it is dropped when the next
+cycle has a probe too. A kill or probe of its context in the waiting cycle
+drops it as well.
+
 Fence pipeline
 --------------
 

@@ -133,6 +133,9 @@ module dkt_l1_slots
   logic load_new;
   logic fill_found;
   logic fill_kill;
+  logic fill_hold;
+  logic fill_retry_q;
+  logic fill_mark;
   logic epoch_ok;
   logic [NUM_CUR-1:0] cur_hit;
   logic [VMID_ENTRIES-1:0] mark_vmid;
@@ -330,7 +333,7 @@ module dkt_l1_slots
   ) u_fill_arb (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .req_i    (fill_want),
+    .req_i    (fill_hold ? '0 : fill_want),
     .advance_i(fill_found),
     .grant_o  (fill_grant),
     .index_o  (fill_index),
@@ -354,6 +357,11 @@ module dkt_l1_slots
     fill_d.epoch = fill_view.epoch;
   end
 
+  // a probe takes the compare port of the array, so the refill waits one cycle, and it is
+  // dropped when a second probe follows
+  assign fill_hold = fill_valid_q && va_probe_i.valid && !fill_retry_q;
+  assign fill_mark = mark_vmid[fill_q.binding.vmid_idx] || mark_ctx[fill_q.binding.ctx_idx];
+
   // refill checks against the live contexts and epochs
   assign fill_kill = kill_i.valid && (kill_i.vmid_mask[fill_q.binding.vmid_idx]
                                   || kill_i.ctx_mask[fill_q.binding.ctx_idx]);
@@ -369,8 +377,8 @@ module dkt_l1_slots
                  && (fill_q.data.global_map
                   || fill_q.epoch.ctx_epoch == ctx_state_i.ctx_epoch[fill_q.binding.ctx_idx]);
 
-  assign fill_valid_o = fill_valid_q && !fill_q.killed && !fill_kill && !rebind_i
-                     && cur_hit != '0 && epoch_ok;
+  assign fill_valid_o = fill_valid_q && !va_probe_i.valid && !fill_q.killed && !fill_kill
+                     && !rebind_i && cur_hit != '0 && epoch_ok;
   assign fill_virt_o = cur_hit[1];
   assign fill_vpn_o = fill_q.vpn;
   assign fill_data_o = fill_q.data;
@@ -378,14 +386,18 @@ module dkt_l1_slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_valid_q <= 1'b0;
+      fill_retry_q <= 1'b0;
     end else begin
-      fill_valid_q <= fill_found;
+      fill_valid_q <= fill_found || fill_hold;
+      fill_retry_q <= fill_hold;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fill_found) begin
       fill_q <= fill_d;
+    end else if (fill_hold) begin
+      fill_q.killed <= fill_q.killed || fill_mark;
     end
   end
 
@@ -521,6 +533,8 @@ module dkt_l1_slots
   `DKT_ASSERT(RespKnown, resp_grant_i != '0 |-> !$isunknown(resp_o))
   `DKT_ASSERT_KNOWN(SlotRefKnown, slot_ref_o)
   `DKT_ASSERT_KNOWN(FillValidKnown, fill_valid_o)
+  `DKT_ASSERT(FillNotWithProbe, fill_valid_o |-> !va_probe_i.valid)
+  `DKT_ASSERT(FillHoldAlone, fill_hold |-> !fill_found)
   `DKT_ASSERT_KNOWN(AllocReadyKnown, alloc_ready_o)
 
   // results a covering fence made stale, tracked apart from the slot states
