@@ -11,6 +11,7 @@
 #define RECENT_TARGETS 32
 #define NUM_CORES 8
 #define SIZE_NONE 64
+#define MAX_INSTANCES 8
 
 // address space layout
 #define HOST_TABLE_BASE 0x0000001000000000ull
@@ -74,6 +75,25 @@ typedef struct {
   uint64_t va;
 } target_t;
 
+// a fence as seen at the instance boundary
+typedef struct {
+  dkt_request req;
+  int instance;
+  bool context;
+  int64_t handshake;
+  int64_t answer;
+} fence_t;
+
+// a table change with the fences that cover it
+typedef struct {
+  uint64_t addr;
+  uint64_t old;
+  uint64_t value;
+  int *fences;
+  int fence_count;
+  int fence_capacity;
+} tracked_t;
+
 static struct {
   page_t *buckets[MEM_BUCKETS];
   record_t *records[REG_BUCKETS];
@@ -99,6 +119,15 @@ static struct {
   int context_count;
   target_t recent[NUM_CORES][RECENT_TARGETS];
   int recent_count[NUM_CORES];
+  fence_t *fences;
+  int fence_count;
+  int fence_capacity;
+  tracked_t *tracked;
+  uint32_t tracked_capacity;
+  uint32_t settled[MAX_INSTANCES];
+  int64_t last_answer[MAX_INSTANCES];
+  bool *required;
+  const bool *view;
   bool initialized;
 } model;
 
@@ -176,8 +205,11 @@ static uint64_t mem_at(uint64_t addr, uint32_t version) {
   if (!p) return 0;
   uint16_t index = (addr >> 3) & (PAGE_WORDS - 1);
   uint64_t value = p->word[index];
-  for (history_t *h = p->history; h; h = h->next)
-    if (h->version > version && h->index == index) value = h->old;
+  for (history_t *h = p->history; h; h = h->next) {
+    if (h->index != index) continue;
+    if (h->version <= version || (model.view && model.view[h->version])) break;
+    value = h->old;
+  }
   return value;
 }
 
@@ -206,6 +238,20 @@ static void add_record(uint64_t addr, int space, int level, uint64_t va, bool na
   r->napot = napot;
 }
 
+static void track_change(uint64_t addr, uint64_t old, uint64_t value) {
+  if (model.version >= model.tracked_capacity) {
+    uint32_t capacity = model.tracked_capacity ? 2 * model.tracked_capacity : 1024;
+    model.tracked = (tracked_t *)realloc(model.tracked, (size_t)capacity * sizeof(tracked_t));
+    model.required = (bool *)realloc(model.required, (size_t)capacity * sizeof(bool));
+    model.tracked_capacity = capacity;
+  }
+  tracked_t *t = &model.tracked[model.version];
+  memset(t, 0, sizeof(*t));
+  t->addr = addr;
+  t->old = old;
+  t->value = value;
+}
+
 void dkt_model_poke(uint64_t addr, uint64_t value) {
   addr &= ~7ull;
   page_t *p = find_page(addr >> 12, true);
@@ -225,6 +271,7 @@ void dkt_model_poke(uint64_t addr, uint64_t value) {
     c->version = model.version;
     c->next = model.pending;
     model.pending = c;
+    track_change(addr, h->old, value);
   }
   p->word[index] = value;
 }
@@ -304,6 +351,10 @@ static void free_all(void) {
     c = next;
   }
   free(model.targets);
+  for (uint32_t v = 1; v <= model.version && v < model.tracked_capacity; v++) free(model.tracked[v].fences);
+  free(model.tracked);
+  free(model.required);
+  free(model.fences);
 }
 
 void dkt_model_init(uint64_t seed, double malformed, double axi_error) {
@@ -913,8 +964,8 @@ void dkt_model_explain(const dkt_request *req, uint32_t version) {
 }
 
 // fences
-static bool fence_covers(const dkt_request *req, const change_t *c) {
-  record_t *r = find_record(c->addr);
+static bool fence_covers(const dkt_request *req, uint64_t addr, uint64_t old, uint64_t value) {
+  record_t *r = find_record(addr);
   if (!r) return true;
   const space_t *s = &model.spaces[r->space];
   int op = req->op;
@@ -934,16 +985,16 @@ static bool fence_covers(const dkt_request *req, const change_t *c) {
   if (s->kind != kind) return false;
   if (kind == SPACE_VS && model.spaces[s->g_space].id != vmid) return false;
 
-  bool global = ((c->old | c->value) & PTE_G) && (is_leaf(c->old) || is_leaf(c->value));
+  bool global = ((old | value) & PTE_G) && (is_leaf(old) || is_leaf(value));
   if (!req->rs2_x0) {
     if (kind == SPACE_G && s->id != (req->rs2 & 0x3fff)) return false;
     if (kind != SPACE_G && (s->id != (req->rs2 & 0xffff) || global)) return false;
   }
   if (!req->rs1_x0) {
-    bool old_leaf = !(c->old & PTE_V) || is_leaf(c->old);
-    bool new_leaf = !(c->value & PTE_V) || is_leaf(c->value);
+    bool old_leaf = !(old & PTE_V) || is_leaf(old);
+    bool new_leaf = !(value & PTE_V) || is_leaf(value);
     if (!old_leaf || !new_leaf) return false;
-    int shift = ((c->old | c->value) & PTE_N) ? 16 : 12 + 9 * r->level;
+    int shift = ((old | value) & PTE_N) ? 16 : 12 + 9 * r->level;
     if ((address >> shift) != (r->va >> shift)) return false;
   }
   return true;
@@ -954,7 +1005,7 @@ int dkt_model_fence(const dkt_request *req) {
   int left = 0;
   while (*link) {
     change_t *c = *link;
-    if (fence_covers(req, c)) {
+    if (fence_covers(req, c->addr, c->old, c->value)) {
       *link = c->next;
       free(c);
     } else {
@@ -963,6 +1014,128 @@ int dkt_model_fence(const dkt_request *req) {
     }
   }
   return left;
+}
+
+// fences at the instance boundary
+static bool context_fence(const dkt_request *req) { return req->rs1_x0 || req->op == OP_HFENCE_GVMA; }
+
+int dkt_model_fence_issue(int instance, const dkt_request *req, int64_t cycle) {
+  if (model.fence_count == model.fence_capacity) {
+    model.fence_capacity = model.fence_capacity ? 2 * model.fence_capacity : 256;
+    model.fences = (fence_t *)realloc(model.fences, (size_t)model.fence_capacity * sizeof(fence_t));
+  }
+  int id = model.fence_count++;
+  fence_t *f = &model.fences[id];
+  f->req = *req;
+  f->instance = instance;
+  f->context = context_fence(req);
+  f->handshake = cycle;
+  f->answer = -1;
+  for (uint32_t v = 1; v <= model.version; v++) {
+    tracked_t *t = &model.tracked[v];
+    if (!fence_covers(req, t->addr, t->old, t->value)) continue;
+    if (t->fence_count == t->fence_capacity) {
+      t->fence_capacity = t->fence_capacity ? 2 * t->fence_capacity : 4;
+      t->fences = (int *)realloc(t->fences, (size_t)t->fence_capacity * sizeof(int));
+    }
+    t->fences[t->fence_count++] = id;
+  }
+  return id;
+}
+
+void dkt_model_fence_answer(int fence, int64_t cycle) {
+  if (fence >= 0 && fence < model.fence_count && model.fences[fence].answer < 0) model.fences[fence].answer = cycle;
+}
+
+int dkt_model_fence_count(void) { return model.fence_count; }
+
+int dkt_model_uncovered(void) {
+  int count = 0;
+  for (uint32_t v = 1; v <= model.version; v++) count += model.tracked[v].fence_count == 0;
+  return count;
+}
+
+int dkt_model_covering_fence(uint32_t version) {
+  if (version < 1 || version > model.version || model.tracked[version].fence_count == 0) return -1;
+  return model.tracked[version].fences[0];
+}
+
+// a context fence binds its own instance from its handshake plus two, and every fence binds each
+// instance it reaches from its answer on, because an old answer must be accepted before that
+static bool fence_binds(const fence_t *f, int instance, int64_t accept, int64_t answer) {
+  if (!f->req.broadcast && f->instance != instance) return false;
+  if (f->context && f->instance == instance && accept >= f->handshake + 2) return true;
+  return f->answer >= 0 && answer >= f->answer;
+}
+
+static bool change_bound(uint32_t version, int instance, int64_t accept, int64_t answer) {
+  const tracked_t *t = &model.tracked[version];
+  for (int k = 0; k < t->fence_count; k++)
+    if (fence_binds(&model.fences[t->fences[k]], instance, accept, answer)) return true;
+  return false;
+}
+
+static bool answered_before(uint32_t version, int instance, int64_t answer) {
+  const tracked_t *t = &model.tracked[version];
+  for (int k = 0; k < t->fence_count; k++) {
+    const fence_t *f = &model.fences[t->fences[k]];
+    if ((f->req.broadcast || f->instance == instance) && f->answer >= 0 && f->answer <= answer) return true;
+  }
+  return false;
+}
+
+static bool same_response(const dkt_response *a, const dkt_response *b) {
+  return a->status == b->status && a->cause == b->cause && a->ppn == b->ppn && a->size == b->size &&
+         a->perm == b->perm && a->pbmt == b->pbmt && a->gpa == b->gpa && a->implicit_access == b->implicit_access;
+}
+
+// marks the changes that a check must see and returns the first one it may leave out
+static uint32_t bind_changes(int instance, int64_t accept, int64_t answer) {
+  uint32_t first = 0;
+  uint32_t settled = 0;
+  if (instance >= 0 && instance < MAX_INSTANCES) {
+    if (answer < model.last_answer[instance]) model.settled[instance] = 0;
+    model.last_answer[instance] = answer;
+    while (model.settled[instance] < model.version && answered_before(model.settled[instance] + 1, instance, answer))
+      model.settled[instance]++;
+    settled = model.settled[instance];
+  }
+  for (uint32_t v = 1; v <= model.version; v++) {
+    model.required[v] = v <= settled || change_bound(v, instance, accept, answer);
+    if (!model.required[v] && first == 0) first = v;
+  }
+  return first ? first : model.version + 1;
+}
+
+// newest view first; 1 when an allowed view matches, 0 when none does, -1 when only a view that
+// a bound fence forbids matches
+int dkt_model_check(int instance, const dkt_request *req, int64_t accept, int64_t answer, const dkt_response *seen,
+                    dkt_response *expected, uint32_t *version) {
+  dkt_response resp;
+  translate(req, model.version, false, expected);
+  *version = model.version;
+  if (same_response(expected, seen)) return 1;
+
+  // views below the first free change equal the one at it
+  uint32_t first = bind_changes(instance, accept, answer);
+  model.view = model.required;
+  for (uint32_t w = model.version; w-- > 0 && w + 1 >= first;) {
+    translate(req, w, false, &resp);
+    if (same_response(&resp, seen)) {
+      model.view = NULL;
+      *version = w;
+      return 1;
+    }
+  }
+  model.view = NULL;
+  for (uint32_t w = model.version; w-- > 0;) {
+    translate(req, w, false, &resp);
+    if (same_response(&resp, seen)) {
+      *version = w;
+      return -1;
+    }
+  }
+  return 0;
 }
 
 // random world

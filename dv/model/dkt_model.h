@@ -48,6 +48,7 @@ typedef struct {
   bool sum;
   bool mxr;
   bool vmxr;
+  bool broadcast;
   uint64_t satp;   // {mode[63:60], asid[59:44], ppn[43:0]}
   uint64_t hgatp;  // {mode[63:60], vmid[57:44], ppn[43:0]}
 } dkt_request;
@@ -94,6 +95,16 @@ void dkt_model_explain(const dkt_request *req, uint32_t version);
 
 // fences, returns the number of table changes left uncovered
 int dkt_model_fence(const dkt_request *req);
+
+// fences and checks per instance, cycles counted alike on every instance; a broadcast fence
+// reaches every instance, and answer cycles must not decrease between checks of one instance
+int dkt_model_fence_issue(int instance, const dkt_request *req, int64_t cycle);
+void dkt_model_fence_answer(int fence, int64_t cycle);
+int dkt_model_fence_count(void);
+int dkt_model_uncovered(void);
+int dkt_model_covering_fence(uint32_t version);
+int dkt_model_check(int instance, const dkt_request *req, int64_t accept, int64_t answer, const dkt_response *seen,
+                    dkt_response *expected, uint32_t *version);
 
 // random traffic
 int dkt_model_build_world(int vms, int maps_per_space, int pages_per_map);

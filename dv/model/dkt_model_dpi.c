@@ -45,6 +45,7 @@ static void unpack_request(const svBitVecVal *bits, dkt_request *req) {
   req->sum = field(bits, 217, 1);
   req->mxr = field(bits, 218, 1);
   req->vmxr = field(bits, 219, 1);
+  req->broadcast = field(bits, 220, 1);
 }
 
 static void pack_request(const dkt_request *req, svBitVecVal *bits) {
@@ -63,6 +64,7 @@ static void pack_request(const dkt_request *req, svBitVecVal *bits) {
   put(bits, 217, 1, req->sum);
   put(bits, 218, 1, req->mxr);
   put(bits, 219, 1, req->vmxr);
+  put(bits, 220, 1, req->broadcast);
 }
 
 void dkt_dpi_init(long long seed, double malformed, double axi_error) {
@@ -121,6 +123,31 @@ int dkt_dpi_read(long long addr, long long *data) {
   return resp;
 }
 
+static void pack_response(const dkt_response *resp, svBitVecVal *response) {
+  memset(response, 0, 24);
+  put(response, 0, 64, resp->ppn);
+  put(response, 64, 64, resp->gpa);
+  put(response, 128, 2, (uint64_t)resp->status);
+  put(response, 130, 5, (uint64_t)resp->cause);
+  put(response, 135, 3, (uint64_t)resp->size);
+  put(response, 138, 4, (uint64_t)resp->perm);
+  put(response, 142, 2, (uint64_t)resp->pbmt);
+  put(response, 144, 1, resp->implicit_access);
+  put(response, 152, 8, (uint64_t)resp->refs);
+}
+
+static void unpack_response(const svBitVecVal *bits, dkt_response *resp) {
+  memset(resp, 0, sizeof(*resp));
+  resp->ppn = field(bits, 0, 64);
+  resp->gpa = field(bits, 64, 64);
+  resp->status = (int)field(bits, 128, 2);
+  resp->cause = (int)field(bits, 130, 5);
+  resp->size = (int)field(bits, 135, 3);
+  resp->perm = (int)field(bits, 138, 4);
+  resp->pbmt = (int)field(bits, 142, 2);
+  resp->implicit_access = field(bits, 144, 1);
+}
+
 void dkt_dpi_translate(const svBitVecVal *request, int version, svBitVecVal *response) {
   dkt_request req;
   dkt_response resp;
@@ -149,6 +176,34 @@ int dkt_dpi_fence(const svBitVecVal *request) {
   dkt_request req;
   unpack_request(request, &req);
   return dkt_model_fence(&req);
+}
+
+int dkt_dpi_fence_issue(int instance, const svBitVecVal *request, long long cycle) {
+  dkt_request req;
+  unpack_request(request, &req);
+  return dkt_model_fence_issue(instance, &req, (int64_t)cycle);
+}
+
+void dkt_dpi_fence_answer(int fence, long long cycle) { dkt_model_fence_answer(fence, (int64_t)cycle); }
+
+int dkt_dpi_fence_count(void) { return dkt_model_fence_count(); }
+
+int dkt_dpi_uncovered(void) { return dkt_model_uncovered(); }
+
+int dkt_dpi_covering_fence(int version) { return dkt_model_covering_fence((uint32_t)version); }
+
+int dkt_dpi_check(int instance, const svBitVecVal *request, long long accept, long long answer,
+                  const svBitVecVal *seen, svBitVecVal *expected, int *version) {
+  dkt_request req;
+  dkt_response resp;
+  dkt_response want;
+  uint32_t matched;
+  unpack_request(request, &req);
+  unpack_response(seen, &resp);
+  int result = dkt_model_check(instance, &req, (int64_t)accept, (int64_t)answer, &resp, &want, &matched);
+  pack_response(&want, expected);
+  *version = (int)matched;
+  return result;
 }
 
 int dkt_dpi_build_world(int vms, int maps_per_space, int pages_per_map) {

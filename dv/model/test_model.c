@@ -518,6 +518,65 @@ static void test_versions_and_fences(void) {
   CHECK(dkt_model_fence(&fence) == 0);
 }
 
+static void test_fence_binding(void) {
+  dkt_model_init(91, 0, 0);
+  int vs = make_vm(MODE_SV39, MODE_SV39, 21, 6, SIZE_4K);
+  uint64_t va = dkt_model_map_random(vs, SIZE_4K, LEAF_RWXAD);
+  dkt_model_cover(vs, va, SIZE_4K, G_LEAF);
+  dkt_model_seal();
+  dkt_request req = space_request(vs, va, ACC_STORE);
+  dkt_response old = run(&req), expected;
+  uint32_t version;
+  uint64_t addr = dkt_model_pte_addr(vs, va, 0);
+  dkt_model_poke(addr, dkt_model_peek(addr) & ~PTE_W);
+  CHECK(dkt_model_uncovered() == 1);
+
+  // an unfenced change leaves the old answer free
+  CHECK(dkt_model_check(0, &req, 10, 20, &old, &expected, &version) == 1 && version == 0);
+  CHECK(expected.status == RESP_PAGE_FAULT);
+
+  // a context fence binds lookups from its handshake plus two, on its own instance only
+  dkt_request fence = req;
+  fence.op = OP_HFENCE_VVMA;
+  fence.rs1_x0 = true;
+  fence.rs2_x0 = true;
+  int context = dkt_model_fence_issue(0, &fence, 100);
+  CHECK(dkt_model_uncovered() == 0);
+  CHECK(dkt_model_check(0, &req, 101, 130, &old, &expected, &version) == 1);
+  CHECK(dkt_model_check(0, &req, 102, 130, &old, &expected, &version) == -1);
+  CHECK(dkt_model_check(1, &req, 102, 130, &old, &expected, &version) == 1);
+
+  // its answer binds every later response, also of requests taken before it
+  dkt_model_fence_answer(context, 140);
+  CHECK(dkt_model_check(0, &req, 99, 139, &old, &expected, &version) == 1);
+  CHECK(dkt_model_check(0, &req, 99, 140, &old, &expected, &version) == -1);
+
+  // an address fence binds from its answer, a broadcast one on every instance
+  dkt_response mid = run(&req);
+  dkt_model_poke(addr, dkt_model_peek(addr) | PTE_W);
+  fence.rs1_x0 = false;
+  fence.rs1 = va;
+  fence.broadcast = true;
+  int address = dkt_model_fence_issue(2, &fence, 200);
+  CHECK(dkt_model_check(3, &req, 202, 210, &mid, &expected, &version) == 1 && version == 1);
+  dkt_model_fence_answer(address, 215);
+  CHECK(dkt_model_check(3, &req, 203, 214, &mid, &expected, &version) == 1);
+  CHECK(dkt_model_check(3, &req, 203, 215, &mid, &expected, &version) == -1);
+  CHECK(dkt_model_check(0, &req, 150, 216, &old, &expected, &version) == 1 && version == 2);
+
+  // a change no fence reaches stays free beside a bound one
+  uint64_t other = dkt_model_map_random(vs, SIZE_4K, LEAF_RWXAD);
+  dkt_model_cover(vs, other, SIZE_4K, G_LEAF);
+  dkt_request far = space_request(vs, other, ACC_LOAD);
+  dkt_response before = run(&far);
+  uint64_t other_addr = dkt_model_pte_addr(vs, other, 0);
+  int uncovered = dkt_model_uncovered();
+  dkt_model_poke(other_addr, 0);
+  CHECK(dkt_model_uncovered() == uncovered + 1);
+  CHECK(dkt_model_check(0, &far, 300, 310, &before, &expected, &version) == 1);
+  CHECK(expected.status == RESP_PAGE_FAULT);
+}
+
 static void test_world(void) {
   int status[4] = {0, 0, 0, 0};
   int implicit = 0;
@@ -581,6 +640,7 @@ int dkt_model_self_test(void) {
   test_permissions();
   test_pbmt_and_range();
   test_versions_and_fences();
+  test_fence_binding();
   test_world();
   printf("model self-test: %d checks, %d failures\n", checks, failures);
   fflush(stdout);

@@ -83,7 +83,10 @@ class tb_env;
       return;
     end
 
-    foreach (cores[c]) sample_core(c);
+    // fence answers go to the model ahead of the translations answered in the same cycle
+    foreach (cores[c]) sample_accept(c);
+    foreach (cores[c]) sample_response(c, 1'b1);
+    foreach (cores[c]) sample_response(c, 1'b0);
     axi.sample(cycle, vif.axi_ar_valid, vif.axi_ar, vif.axi_r_ready);
 
     if (!idle() && cycle - last_progress > hang_cycles && !hung) begin
@@ -94,25 +97,30 @@ class tb_env;
     if (bound_checks && cycle % 64 == 0) check_bounds();
   endfunction
 
-  function void sample_core(int c);
+  function void sample_accept(int c);
+    tb_core_agent agent = cores[c];
+    tb_item item;
+    if (agent.current == null || !vif.core_req_ready[c]) return;
+    item = agent.current;
+    item.accept_cycle = cycle;
+    item.version_low = sb.version_floor;
+    item.stall_mark = stall_cycles;
+    agent.outstanding[item.req.id] = item;
+    agent.current = null;
+    sb.accept(item);
+    accepted++;
+    last_progress = cycle;
+  endfunction
+
+  function void sample_response(int c, bit fences);
     tb_core_agent agent = cores[c];
     tb_item item;
     core_resp_t resp;
 
-    if (agent.current != null && vif.core_req_ready[c]) begin
-      item = agent.current;
-      item.accept_cycle = cycle;
-      item.version_low = sb.version_floor;
-      item.stall_mark = stall_cycles;
-      agent.outstanding[item.req.id] = item;
-      agent.current = null;
-      accepted++;
-      last_progress = cycle;
-    end
-
     if (!vif.core_resp_valid[c]) return;
     resp = vif.core_resp[c];
     item = agent.outstanding[resp.id];
+    if (fences != (item != null && item.req.op != OP_TRANSLATE)) return;
     if (item != null && item.valid_cycle < 0) item.valid_cycle = cycle;
     if (!agent.resp_ready) begin
       stall_cycles++;
@@ -129,6 +137,7 @@ class tb_env;
                     ));
       return;
     end
+    item.answer_cycle = cycle;
     sb.check(item, resp);
     agent.outstanding[resp.id] = null;
     answered++;

@@ -112,6 +112,27 @@ package tb_pkg;
     input int version
   );
   import "DPI-C" function int dkt_dpi_fence(input request_bits_t request);
+  import "DPI-C" function int dkt_dpi_fence_issue(
+    input int instance_index,
+    input request_bits_t request,
+    input longint cycle
+  );
+  import "DPI-C" function void dkt_dpi_fence_answer(
+    input int fence,
+    input longint cycle
+  );
+  import "DPI-C" function int dkt_dpi_fence_count();
+  import "DPI-C" function int dkt_dpi_uncovered();
+  import "DPI-C" function int dkt_dpi_covering_fence(input int version);
+  import "DPI-C" function int dkt_dpi_check(
+    input int instance_index,
+    input request_bits_t request,
+    input longint accept,
+    input longint answer,
+    input response_bits_t seen,
+    output response_bits_t expected,
+    output int version
+  );
   import "DPI-C" function int dkt_model_self_test();
   import "DPI-C" function int dkt_dpi_build_world(
     input int vms,

@@ -2,6 +2,11 @@ class tb_scoreboard;
   // lowest table version a newly accepted request may see
   int version_floor;
 
+  // instance whose ports this scoreboard watches, as the model numbers it
+  int instance_index;
+  longint fences_checked;
+  longint stale_count;
+
   longint checked;
   longint status_count[4];
   longint implicit_count;
@@ -13,6 +18,9 @@ class tb_scoreboard;
 
   function new();
     version_floor = 0;
+    instance_index = 0;
+    fences_checked = 0;
+    stale_count = 0;
     checked = 0;
     implicit_count = 0;
     explained = 0;
@@ -38,11 +46,17 @@ class tb_scoreboard;
     return fields;
   endfunction
 
+  // a fence enters the model at its handshake, so changes made before it are covered
+  function void accept(tb_item item);
+    if (item.req.op != OP_TRANSLATE)
+      item.fence_id = dkt_dpi_fence_issue(instance_index, pack_request(item.req), item.accept_cycle);
+  endfunction
+
   function void check(tb_item item, core_resp_t resp);
     core_resp_t expected;
-    int refs;
-    bit match = 1'b0;
-    int high = dkt_dpi_version();
+    response_bits_t expected_bits;
+    int result;
+    int version;
 
     item.resp = resp;
     item.answered = 1'b1;
@@ -51,6 +65,8 @@ class tb_scoreboard;
     if (item.req.op != OP_TRANSLATE) begin
       expected = '0;
       expected.id = item.req.id;
+      fences_checked++;
+      dkt_dpi_fence_answer(item.fence_id, item.answer_cycle);
       if (!same(expected, resp))
         tb_log::error($sformatf(
                       "core %0d %s fence: expected %s, seen %s",
@@ -66,26 +82,34 @@ class tb_scoreboard;
       return;
     end
 
-    for (int version = high; version >= item.version_low && !match; version--) begin
-      expected = model_response(item.req, version, refs);
-      match = same(expected, resp);
-    end
-    if (!match) begin
-      string fields;
-      expected = model_response(item.req, high, refs);
-      fields   = differences(expected, resp);
+    result = dkt_dpi_check(instance_index, pack_request(item.req), item.accept_cycle, item.answer_cycle,
+                           pack_response(resp), expected_bits, version);
+    expected = unpack_response(expected_bits, item.req.id);
+    item.seen_version = version;
+    if (result != 1) begin
+      string fields = differences(expected, resp);
+      if (result < 0) begin
+        fields = {" stale after fence", fields};
+        stale_count++;
+      end
       if (!mismatch_count.exists(fields)) begin
         mismatch_count[fields]   = 0;
         mismatch_example[fields] = $sformatf("core %0d %s", item.core, item.name);
       end
       mismatch_count[fields]++;
       tb_log::error($sformatf(
-                    "core %0d %s: %s\n  expected %s\n  seen     %s",
+                    "core %0d %s%s: %s\n  accepted in cycle %0d, answered in cycle %0d\n  expected %s\n  seen     %s",
                     item.core,
                     item.name,
+                    result < 0 ? $sformatf(
+                        ": stale translation, it matches table version %0d, which a fence bound on it replaced",
+                        version
+                    ) : "",
                     describe_request(
                         item.req
                     ),
+                    item.accept_cycle,
+                    item.answer_cycle,
                     describe_response(
                         expected
                     ),
@@ -95,7 +119,7 @@ class tb_scoreboard;
                     ));
       if (explained < 8) begin
         explained++;
-        dkt_dpi_explain(pack_request(item.req), high);
+        dkt_dpi_explain(pack_request(item.req), dkt_dpi_version());
       end
     end
     if (item.has_intent && expected.status != item.intent)
@@ -121,6 +145,13 @@ class tb_scoreboard;
                  implicit_count,
                  status_count[RESP_ACCESS_FAULT]
                  ));
+    if (fences_checked != 0)
+      tb_log::info($sformatf(
+                   "%0d fences answered, %0d table changes, %0d left without a covering fence",
+                   fences_checked,
+                   dkt_dpi_version(),
+                   dkt_dpi_uncovered()
+                   ));
     foreach (mismatch_count[fields])
     tb_log::info(
         $sformatf(

@@ -60,6 +60,9 @@ class tb_item;
   resp_status_e intent;
   bit answered;
   core_resp_t resp;
+  longint answer_cycle;
+  int fence_id;
+  int seen_version;
 
   function new(core_req_t request, string label);
     req = request;
@@ -74,6 +77,9 @@ class tb_item;
     intent = RESP_OK;
     answered = 1'b0;
     resp = '0;
+    answer_cycle = -1;
+    fence_id = -1;
+    seen_version = -1;
   endfunction
 
   function void expect_status(resp_status_e status);
@@ -98,6 +104,7 @@ function automatic request_bits_t pack_request(core_req_t req);
   bits[217] = req.sum;
   bits[218] = req.mxr;
   bits[219] = req.vmxr;
+  bits[220] = req.broadcast;
   return bits;
 endfunction
 
@@ -117,7 +124,35 @@ function automatic core_req_t unpack_request(request_bits_t bits);
   req.sum = bits[217];
   req.mxr = bits[218];
   req.vmxr = bits[219];
+  req.broadcast = bits[220];
   return req;
+endfunction
+
+function automatic response_bits_t pack_response(core_resp_t resp);
+  response_bits_t bits = '0;
+  bits[63:0] = 64'(resp.ppn);
+  bits[127:64] = resp.gpa;
+  bits[129:128] = resp.status;
+  bits[134:130] = resp.cause;
+  bits[137:135] = resp.size;
+  bits[141:138] = resp.perm;
+  bits[143:142] = resp.pbmt;
+  bits[144] = resp.implicit_access;
+  return bits;
+endfunction
+
+function automatic core_resp_t unpack_response(response_bits_t bits, logic [REQ_ID_W-1:0] id);
+  core_resp_t resp = '0;
+  resp.id = id;
+  resp.ppn = bits[PPN_W-1:0];
+  resp.gpa = bits[127:64];
+  resp.status = resp_status_e'(bits[129:128]);
+  resp.cause = bits[134:130];
+  resp.size = page_size_e'(bits[137:135]);
+  resp.perm = bits[141:138];
+  resp.pbmt = bits[143:142];
+  resp.implicit_access = bits[144];
+  return resp;
 endfunction
 
 // expected response at one table version, and the references of a cold walk
