@@ -26,6 +26,26 @@ from the model's error map. The scoreboard checks every response field
 against the model and that every request is answered exactly once within the
 bound of the interface specification.
 
+The model also tracks fences. Every table change made after the tables are
+sealed is recorded with the fences that cover it, and each fence enters the
+model at its request handshake with its instance, and again when its
+response is accepted. A translation is checked against the newest tables
+first. When that differs, the check tries older table versions, but every
+change that a fence binds on that request stays applied. A context fence
+(rs1 x0, or any hfence.gvma) binds the requests of its own instance
+handshaken two or more cycles after it. Every fence binds each response
+accepted in or after the cycle in which the fence's own response is
+accepted, which also covers address fences and the rule on old answers
+after retirement. A response that matches only a version that a bound fence
+replaced is reported as a stale translation. Fence responses are sampled
+ahead of translation responses of the same cycle.
+
+Because the design's arrays are not observed, the fill invariant is checked
+at the ports. After a fence covering a changed page has been answered, the
+next access must see the new tables, and the directed fence tests also
+require that it reads its leaf from memory, so an entry filled from a walk
+that started before the fence is found whether or not the tables changed.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -61,6 +81,48 @@ bound of the interface specification.
        present at addresses whose naive bank bits collide.
    * - walk_reads
      - Reads of a cold Sv48-over-Sv48x4 4K walk and of a warm walk.
+   * - fence_take_effect
+     - Every fence form (each hfence.gvma and hfence.vvma form, sfence.vma
+       with V set and clear, broadcast forms) after a leaf change, with
+       lookups of the page on seven cores handshaken in every cycle around
+       the fence. Prints the take-effect cycle of each form and fails a
+       context fence whose lookups at t+2 or later see the old leaf.
+   * - fence_sweep
+     - An address fence and a context fence handshaken in every cycle of an
+       L2-hit refill and around the last read of a walk, then the next access
+       must read the leaf from memory and see the new tables.
+   * - fence_burst
+     - 512 hfence.gvma gpa on one VMID, each after a fill that sets the used
+       bit, with hfence.gvma vmid on another VMID every eighth fence and L2
+       lookups on every core throughout. Prints the largest take-effect and
+       answer time of each VMID's fences.
+   * - fence_all_cores
+     - All eight cores send a context fence on their own VMID in the same
+       cycle, followed by lookups. Each fence is measured from its own
+       handshake.
+   * - fence_split
+     - VS 2M and VS 1G leaves over G 4K pages, fenced at the base and at an
+       inner page while a walker is on another inner page. Every filled page
+       and the walked page must then read the VS leaf and see the change.
+   * - fence_poison
+     - A walk poisoned after each of its reads by a context fence that moves
+       its page to another leaf table. The old leaf table is reused once the
+       fence is answered, and the walk must answer from the new tables.
+   * - fence_corners
+     - A fence swept over a forced walk (G-stage write missing on an L1
+       hit), an address fence on a 2M page while an L2 hit of an inner page
+       is on its way to the slice, requests made just after an address fence
+       answered while the old walk result is still being delivered, and
+       hfence.gvma gpa on a VS leaf table page moved to a new host page while
+       a walk reads it.
+   * - fence_stream
+     - A continuous address-fence stream on pages of one 2M region while
+       seven cores look up other pages of that region in the L2. Prints the
+       worst lookup latency and fails one past the response bound.
+   * - fence_random
+     - Random traffic as in random with fences of every form and broadcast
+       bit on every core, and a leaf change (VS, host or G) every 40 requests,
+       each followed by a fence that covers it before the next change.
 
 Unit testbenches
 ----------------

@@ -982,6 +982,13 @@ static bool fence_covers(const dkt_request *req, uint64_t addr, uint64_t old, ui
     kind = SPACE_G;
     address = req->rs1 << 2;
   }
+  // every combined translation of the vmid dies, so a vs leaf change becomes visible as well
+  if (kind == SPACE_G && s->kind == SPACE_VS) {
+    bool old_leaf = !(old & PTE_V) || is_leaf(old);
+    bool new_leaf = !(value & PTE_V) || is_leaf(value);
+    if (!old_leaf || !new_leaf) return false;
+    return req->rs2_x0 || model.spaces[s->g_space].id == (req->rs2 & 0x3fff);
+  }
   if (s->kind != kind) return false;
   if (kind == SPACE_VS && model.spaces[s->g_space].id != vmid) return false;
 
@@ -1282,6 +1289,15 @@ int dkt_model_build_world(int vms, int maps_per_space, int pages_per_map) {
 }
 
 int dkt_model_target_count(void) { return model.target_count; }
+
+int dkt_model_target(int index, int *space, int *g_space, uint64_t *va) {
+  if (index < 0 || index >= model.target_count) return -1;
+  *space = model.targets[index].space;
+  *va = model.targets[index].va;
+  const space_t *s = &model.spaces[*space];
+  *g_space = s->kind == SPACE_VS ? s->g_space : -1;
+  return s->kind;
+}
 
 static void fill_context(dkt_request *req, int space) {
   context_of(&model.spaces[space], &req->virt, &req->satp, &req->hgatp);

@@ -110,6 +110,7 @@ int dkt_model_check(int instance, const dkt_request *req, int64_t accept, int64_
 int dkt_model_build_world(int vms, int maps_per_space, int pages_per_map);
 void dkt_model_random_request(int core, dkt_request *req);
 int dkt_model_target_count(void);
+int dkt_model_target(int index, int *space, int *g_space, uint64_t *va);
 
 // helpers shared with the self-test
 uint64_t dkt_model_rand(void);

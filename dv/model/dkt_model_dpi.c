@@ -216,6 +216,15 @@ void dkt_dpi_random_request(int core, svBitVecVal *bits) {
   pack_request(&req, bits);
 }
 
+int dkt_dpi_target(int index, int *space, int *g_space, long long *va) {
+  uint64_t address = 0;
+  int kind = dkt_model_target(index, space, g_space, &address);
+  *va = (long long)address;
+  return kind;
+}
+
+int dkt_dpi_target_count(void) { return dkt_model_target_count(); }
+
 long long dkt_dpi_random_attr(int kind) { return (long long)dkt_model_random_attr(kind); }
 
 #ifdef __cplusplus

@@ -482,11 +482,12 @@ static void test_versions_and_fences(void) {
   dkt_model_translate(&req, before, &old);
   CHECK(old.status == RESP_OK);
 
-  // a g fence or another vmid leaves the vs change uncovered
+  // a g fence of another vmid, or a vs fence of another vmid, leaves the vs change uncovered
   dkt_request fence = req;
   fence.op = OP_HFENCE_GVMA;
   fence.rs1_x0 = true;
-  fence.rs2_x0 = true;
+  fence.rs2_x0 = false;
+  fence.rs2 = 14;
   CHECK(dkt_model_fence(&fence) == 1);
   fence.op = OP_HFENCE_VVMA;
   fence.hgatp = SV39 | (14ull << 44);

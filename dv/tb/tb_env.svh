@@ -15,6 +15,12 @@ class tb_env;
   bit bound_checks;
   longint reset_count;
 
+  // read addresses with their handshake cycles, kept while a test asks for them
+  bit log_reads;
+  longint unsigned read_addr[$];
+  longint read_cycle[$];
+  longint data_cycle[$];
+
   function new(virtual tb_dut_if dut, longint unsigned seed);
     vif = dut;
     rng = new(seed);
@@ -30,6 +36,7 @@ class tb_env;
     hung = 1'b0;
     bound_checks = 1'b1;
     reset_count = 0;
+    log_reads = 1'b0;
   endfunction
 
   // response bound of a translation while memory answers within M cycles
@@ -59,7 +66,16 @@ class tb_env;
     logic [NUM_CORES-1:0] resp_ready;
     core_req_t [NUM_CORES-1:0] req;
     foreach (cores[c]) begin
+      bit was_free = cores[c].current == null;
       cores[c].drive();
+
+      // a request held for a later cycle goes back to the queue before it is offered
+      if (was_free && cores[c].current != null && cores[c].current.not_before > cycle) begin
+        cores[c].queue.push_front(cores[c].current);
+        cores[c].current = null;
+        cores[c].req_valid = 1'b0;
+        cores[c].req = '0;
+      end
       req_valid[c] = cores[c].req_valid;
       req[c] = cores[c].req;
       resp_ready[c] = cores[c].resp_ready;
@@ -75,6 +91,7 @@ class tb_env;
   endfunction
 
   function void sample ();
+    bit fence_first[NUM_CORES];
     if (!vif.rst_n) begin
       check_reset_outputs();
       foreach (cores[c]) cores[c].drop_in_flight();
@@ -85,8 +102,14 @@ class tb_env;
 
     // fence answers go to the model ahead of the translations answered in the same cycle
     foreach (cores[c]) sample_accept(c);
-    foreach (cores[c]) sample_response(c, 1'b1);
-    foreach (cores[c]) sample_response(c, 1'b0);
+    foreach (cores[c]) fence_first[c] = fence_response(c);
+    foreach (cores[c]) if (fence_first[c]) sample_response(c);
+    foreach (cores[c]) if (!fence_first[c]) sample_response(c);
+    if (log_reads && vif.axi_ar_valid && axi.ar_ready) begin
+      read_addr.push_back(longint'(vif.axi_ar.addr));
+      read_cycle.push_back(cycle);
+    end
+    if (log_reads && vif.axi_r_valid && vif.axi_r_ready) data_cycle.push_back(cycle);
     axi.sample(cycle, vif.axi_ar_valid, vif.axi_ar, vif.axi_r_ready);
 
     if (!idle() && cycle - last_progress > hang_cycles && !hung) begin
@@ -112,7 +135,12 @@ class tb_env;
     last_progress = cycle;
   endfunction
 
-  function void sample_response(int c, bit fences);
+  function bit fence_response(int c);
+    tb_item item = cores[c].outstanding[vif.core_resp[c].id];
+    return vif.core_resp_valid[c] && item != null && item.req.op != OP_TRANSLATE;
+  endfunction
+
+  function void sample_response(int c);
     tb_core_agent agent = cores[c];
     tb_item item;
     core_resp_t resp;
@@ -120,7 +148,6 @@ class tb_env;
     if (!vif.core_resp_valid[c]) return;
     resp = vif.core_resp[c];
     item = agent.outstanding[resp.id];
-    if (fences != (item != null && item.req.op != OP_TRANSLATE)) return;
     if (item != null && item.valid_cycle < 0) item.valid_cycle = cycle;
     if (!agent.resp_ready) begin
       stall_cycles++;

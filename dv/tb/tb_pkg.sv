@@ -122,6 +122,13 @@ package tb_pkg;
     input longint cycle
   );
   import "DPI-C" function int dkt_dpi_fence_count();
+  import "DPI-C" function int dkt_dpi_target(
+    input int index,
+    output int space,
+    output int g_space,
+    output longint va
+  );
+  import "DPI-C" function int dkt_dpi_target_count();
   import "DPI-C" function int dkt_dpi_uncovered();
   import "DPI-C" function int dkt_dpi_covering_fence(input int version);
   import "DPI-C" function int dkt_dpi_check(
@@ -153,6 +160,7 @@ package tb_pkg;
   `include "tb_directed_tests.svh"
   `include "tb_traffic_tests.svh"
   `include "tb_measure_tests.svh"
+  `include "tb_fence_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -194,6 +202,42 @@ package tb_pkg;
       end
       "walk_reads": begin
         tb_walk_reads_test test = new(env);
+        return test;
+      end
+      "fence_take_effect": begin
+        tb_fence_take_effect_test test = new(env);
+        return test;
+      end
+      "fence_sweep": begin
+        tb_fence_sweep_test test = new(env);
+        return test;
+      end
+      "fence_burst": begin
+        tb_fence_burst_test test = new(env);
+        return test;
+      end
+      "fence_all_cores": begin
+        tb_fence_all_cores_test test = new(env);
+        return test;
+      end
+      "fence_split": begin
+        tb_fence_split_test test = new(env);
+        return test;
+      end
+      "fence_poison": begin
+        tb_fence_poison_test test = new(env);
+        return test;
+      end
+      "fence_corners": begin
+        tb_fence_corners_test test = new(env);
+        return test;
+      end
+      "fence_stream": begin
+        tb_fence_stream_test test = new(env);
+        return test;
+      end
+      "fence_random": begin
+        tb_fence_random_test test = new(env);
         return test;
       end
       default: return null;

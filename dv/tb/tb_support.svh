@@ -61,6 +61,7 @@ class tb_item;
   bit answered;
   core_resp_t resp;
   longint answer_cycle;
+  longint not_before;
   int fence_id;
   int seen_version;
 
@@ -78,6 +79,7 @@ class tb_item;
     answered = 1'b0;
     resp = '0;
     answer_cycle = -1;
+    not_before = -1;
     fence_id = -1;
     seen_version = -1;
   endfunction
