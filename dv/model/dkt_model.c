@@ -1007,6 +1007,10 @@ static bool fence_covers(const dkt_request *req, uint64_t addr, uint64_t old, ui
   return true;
 }
 
+bool dkt_model_covers(const dkt_request *req, uint64_t addr, uint64_t value) {
+  return fence_covers(req, addr & ~7ull, dkt_model_peek(addr & ~7ull), value);
+}
+
 int dkt_model_fence(const dkt_request *req) {
   change_t **link = &model.pending;
   int left = 0;
@@ -1114,6 +1118,27 @@ static uint32_t bind_changes(int instance, int64_t accept, int64_t answer) {
   return first ? first : model.version + 1;
 }
 
+// the bound changes that the matching old view leaves out, with the fence that binds each
+static void explain_binding(int instance, int64_t accept, int64_t answer, uint32_t matched) {
+  int shown = 0;
+  for (uint32_t v = matched + 1; v <= model.version && shown < 4; v++) {
+    const tracked_t *t = &model.tracked[v];
+    for (int k = 0; k < t->fence_count; k++) {
+      const fence_t *f = &model.fences[t->fences[k]];
+      if (!fence_binds(f, instance, accept, answer)) continue;
+      bool early = f->context && f->instance == instance && accept >= f->handshake + 2;
+      printf("  model: change %u at %014llx bound by fence %d (op %d rs1_x0 %d rs2_x0 %d broadcast %d, instance %d, "
+             "handshake %lld, answer %lld) through %s\n",
+             v, (unsigned long long)t->addr, t->fences[k], f->req.op, f->req.rs1_x0, f->req.rs2_x0, f->req.broadcast,
+             f->instance, (long long)f->handshake, (long long)f->answer,
+             early ? "its handshake plus two" : "its answer");
+      shown++;
+      break;
+    }
+  }
+  fflush(stdout);
+}
+
 // newest view first; 1 when an allowed view matches, 0 when none does, -1 when only a view that
 // a bound fence forbids matches
 int dkt_model_check(int instance, const dkt_request *req, int64_t accept, int64_t answer, const dkt_response *seen,
@@ -1139,6 +1164,7 @@ int dkt_model_check(int instance, const dkt_request *req, int64_t accept, int64_
     translate(req, w, false, &resp);
     if (same_response(&resp, seen)) {
       *version = w;
+      explain_binding(instance, accept, answer, w);
       return -1;
     }
   }

@@ -98,6 +98,7 @@ int dkt_model_fence(const dkt_request *req);
 
 // fences and checks per instance, cycles counted alike on every instance; a broadcast fence
 // reaches every instance, and answer cycles must not decrease between checks of one instance
+bool dkt_model_covers(const dkt_request *req, uint64_t addr, uint64_t value);
 int dkt_model_fence_issue(int instance, const dkt_request *req, int64_t cycle);
 void dkt_model_fence_answer(int fence, int64_t cycle);
 int dkt_model_fence_count(void);

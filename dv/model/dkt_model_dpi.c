@@ -184,6 +184,12 @@ int dkt_dpi_fence_issue(int instance, const svBitVecVal *request, long long cycl
   return dkt_model_fence_issue(instance, &req, (int64_t)cycle);
 }
 
+int dkt_dpi_covers(const svBitVecVal *request, long long addr, long long value) {
+  dkt_request req;
+  unpack_request(request, &req);
+  return dkt_model_covers(&req, (uint64_t)addr, (uint64_t)value);
+}
+
 void dkt_dpi_fence_answer(int fence, long long cycle) { dkt_model_fence_answer(fence, (int64_t)cycle); }
 
 int dkt_dpi_fence_count(void) { return dkt_model_fence_count(); }

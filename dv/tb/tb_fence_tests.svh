@@ -255,17 +255,20 @@ endclass
 // fence handshake swept over an l2-hit refill and over a walk-result delivery, then the page walks
 class tb_fence_sweep_test extends tb_fence_base;
   localparam int SPAN = 12;
+  localparam int FRESH = 2 * (SPAN + 3) + 1;
 
   int vs;
   int g;
   longint unsigned va;
   longint unsigned neighbour;
-  longint unsigned leaf;
+  longint unsigned fresh[FRESH];
+  int fresh_used;
   longint sweeps;
 
   function new(tb_env test_env);
     super.new(test_env);
     sweeps = 0;
+    fresh_used = 0;
   endfunction
 
   virtual function void build();
@@ -280,40 +283,58 @@ class tb_fence_sweep_test extends tb_fence_base;
     if (dkt_dpi_map(vs, neighbour, final_gpa(vs, va) ^ 64'h1000, PAGE_4K, VS_RWX) != 0)
       tb_log::error("test setup: neighbour page");
     void'(dkt_dpi_cover(vs, neighbour, PAGE_4K, G_RWX));
-    leaf = leaf_addr(vs, va);
+
+    // l2-hit passes take a page no fence has touched yet
+    foreach (fresh[i]) begin
+      fresh[i] = dkt_dpi_map_random(vs, PAGE_4K, VS_RWX);
+      check_address(fresh[i], "an l2-hit page");
+      if (fresh[i] != NO_ADDRESS) void'(dkt_dpi_cover(vs, fresh[i], PAGE_4K, G_RWX));
+    end
   endfunction
 
-  // one pass: the page leaves every array, is set up, and core 1 asks for it with a fence at offset
-  task pass(bit l2_hit, core_req_t fence_req, int offset, bit fenced, output longint data_offset,
-            output longint fence_offset);
+  function core_req_t form(int index, longint unsigned page);
+    return index == 0 ? fence(vs, OP_HFENCE_VVMA, 0, page, 1) : fence(vs, OP_HFENCE_VVMA, 1, 0, 0);
+  endfunction
+
+  // one pass: core 1 asks for the page with a fence at offset from its handshake
+  task pass(bit l2_hit, int form_index, int offset, bit fenced, output longint data_offset);
     tb_item first;
     tb_item fence_item;
     tb_item next;
+    longint unsigned page = l2_hit ? fresh[fresh_used % FRESH] : va;
+    longint unsigned leaf = leaf_addr(vs, page);
+    core_req_t fence_req = form(form_index, page);
     string name = $sformatf(
         "%s %s offset %0d", l2_hit ? "l2 hit" : "walk", fence_name(fence_req), offset);
     longint start;
     int version;
     bit refreshed;
+    if (l2_hit) fresh_used++;
 
-    void'(send(0, fence(vs, OP_HFENCE_VVMA, 0, va, 1), "clean-up"));
-    drain({name, " clean-up"});
-    void'(send(0, request(vs, neighbour, ACC_LOAD), "warm neighbour"));
-    if (l2_hit) void'(send(2, request(vs, va + 64'h10, ACC_LOAD), "fill the l2"));
-    drain({name, " set-up"});
+    if (l2_hit) begin
+      void'(send(2, request(vs, page + 64'h10, ACC_LOAD), "fill the l2"));
+      drain({name, " set-up"});
 
-    // the l2 fill is committed after the walk has answered
-    env.wait_cycles(20);
+      // the l2 fill is committed after the walk has answered
+      env.wait_cycles(20);
+    end else begin
+      void'(send(0, fence(vs, OP_HFENCE_VVMA, 0, page, 1), "clean-up"));
+      drain({name, " clean-up"});
+      void'(send(0, request(vs, neighbour, ACC_LOAD), "warm neighbour"));
+      drain({name, " set-up"});
+    end
 
     clear_reads();
     version = fenced ? flip(leaf, PTE_WRITE) : dkt_dpi_version();
     start = env.cycle + 4;
-    first = send_at(1, request(vs, va + 64'h80, ACC_LOAD), {name, " first"}, start);
+    first = send_at(1, request(vs, page + 64'h80, ACC_LOAD), {name, " first"}, start);
     if (fenced) fence_item = send_at(3, fence_req, name, start + longint'(offset));
     drain(name);
     data_offset = env.data_cycle.size() > 0 ? env.data_cycle[$] - first.accept_cycle : -1;
-    fence_offset = 0;
+    if (l2_hit && data_offset >= 0)
+      tb_log::error($sformatf("%s: the first access read memory, so the page was not in the l2",
+                              name));
     if (!fenced) return;
-    fence_offset = fence_item.accept_cycle - first.accept_cycle;
 
     // a walk that read the leaf two or more cycles after the fence may fill
     refreshed = 1'b0;
@@ -321,7 +342,7 @@ class tb_fence_sweep_test extends tb_fence_base;
     if (env.read_addr[i] == leaf && env.read_cycle[i] >= fence_item.accept_cycle + 2)
       refreshed = 1'b1;
     clear_reads();
-    next = send(1, request(vs, va + 64'h100, ACC_LOAD), {name, " next"});
+    next = send(1, request(vs, page + 64'h100, ACC_LOAD), {name, " next"});
     drain({name, " next"});
     if (!refreshed) require_walk(next, leaf, name);
     if (is_old(next, version))
@@ -330,36 +351,24 @@ class tb_fence_sweep_test extends tb_fence_base;
   endtask
 
   virtual task body();
-    core_req_t forms[2];
     longint data_offset;
-    longint fence_offset;
     longint response;
     quiet_memory(3);
     env.log_reads = 1'b1;
-    forms[0] = fence(vs, OP_HFENCE_VVMA, 0, va, 1);
-    forms[1] = fence(vs, OP_HFENCE_VVMA, 1, 0, 0);
 
-    for (int mode = 1; mode >= 0; mode--) begin
-      bit l2_hit = mode != 0;
-      // unfenced pass for the timing of the refill or of the last read
-      pass(l2_hit, forms[0], 0, 0, data_offset, fence_offset);
-      response = l2_hit ? 7 : data_offset;
-      tb_log::info($sformatf(
-                   "%s: last read data %0d cycles after the request handshake",
-                   l2_hit ? "l2 hit" : "walk",
-                   data_offset
-                   ));
-      if (!l2_hit && data_offset < 0) tb_log::error("walk pass read nothing from memory");
-      if (l2_hit && data_offset >= 0)
-        tb_log::error("l2 hit pass read memory, so the page was not in the l2 after its fill");
-      foreach (forms[f])
-      for (
-          int offset = l2_hit ? -1 : int'(response) - SPAN / 2;
-          offset <= int'(response) + SPAN / 2;
-          offset++
-      )
-      pass(l2_hit, forms[f], offset, 1, data_offset, fence_offset);
-    end
+    // l2 hit answered in cycle 7, walk timed by an unfenced pass
+    for (int offset = -1; offset <= SPAN; offset++)
+    for (int f = 0; f < 2; f++) pass(1, f, offset, 1, data_offset);
+
+    pass(0, 0, 0, 0, data_offset);
+    response = data_offset;
+    tb_log::info($sformatf("walk: last read data %0d cycles after the request handshake",
+                           data_offset));
+    if (data_offset < 0) tb_log::error("walk pass read nothing from memory");
+    for (
+        int offset = int'(response) - SPAN / 2; offset <= int'(response) + SPAN / 2; offset++
+    )
+    for (int f = 0; f < 2; f++) pass(0, f, offset, 1, data_offset);
     tb_log::measure("fence_sweep_passes", $sformatf("%0d", sweeps));
   endtask
 endclass
@@ -1175,16 +1184,18 @@ class tb_fence_random_test extends tb_random_test;
                     op == OP_HFENCE_GVMA ? req.rs1 >> 2 : req.rs1);
   endfunction
 
-  // flips write on one leaf of a random target, every entry of a napot range alike
-  function longint unsigned change_leaf(longint unsigned addr);
+  // flips write on one leaf of a random target, every entry of a napot range alike, when the
+  // fence covers it; a corrupted pointer can lead the builder's walk into another space's table
+  function bit change_leaf(longint unsigned addr, core_req_t fence_req);
     longint unsigned pte;
-    if (addr == NO_ADDRESS) return NO_ADDRESS;
+    if (addr == NO_ADDRESS) return 0;
     pte = dkt_dpi_peek(addr);
-    if ((pte & PTE_VALID) == 0 || (pte & PTE_READ) == 0) return NO_ADDRESS;
+    if ((pte & PTE_VALID) == 0 || (pte & PTE_READ) == 0) return 0;
+    if (dkt_dpi_covers(pack_request(fence_req), addr, pte ^ PTE_WRITE) == 0) return 0;
     if ((pte & PTE_NAPOT) != 0)
       for (int k = 0; k < 16; k++) dkt_dpi_poke((addr & ~64'h7f) + 64'(8 * k), pte ^ PTE_WRITE);
     else dkt_dpi_poke(addr, pte ^ PTE_WRITE);
-    return addr;
+    return 1;
   endfunction
 
   function bit make_change();
@@ -1194,19 +1205,20 @@ class tb_fence_random_test extends tb_random_test;
     int kind = dkt_dpi_target(rng.below(dkt_dpi_target_count()), space, g_space, va);
     core_req_t req = request(space, longint'(va), ACC_LOAD);
     bit g_change = kind == SPACE_VS && req.hgatp.mode != 0 && (req.satp.mode == 0 || rng.percent(40));
-    longint unsigned address;
     core_req_t fence_req;
     int core = rng.below(NUM_CORES);
 
     if (g_change) begin
       longint unsigned gpa = req.satp.mode == 0 ? longint'(va) : final_gpa(space, longint'(va));
-      if (gpa == NO_ADDRESS || change_leaf(leaf_addr(g_space, gpa)) == NO_ADDRESS) return 0;
+      if (gpa == NO_ADDRESS) return 0;
       fence_req = as_fence(req, OP_HFENCE_GVMA, rng.percent(40), rng.percent(30), gpa >> 2);
+      if (!change_leaf(leaf_addr(g_space, gpa), fence_req)) return 0;
     end else begin
-      if (req.satp.mode == 0 || change_leaf(leaf_addr(space, longint'(va))) == NO_ADDRESS) return 0;
+      if (req.satp.mode == 0) return 0;
       fence_req = as_fence(req, kind == SPACE_HOST ? OP_SFENCE_VMA : (rng.percent(50) ?
                            OP_HFENCE_VVMA : OP_SFENCE_VMA), rng.percent(40), rng.percent(40),
                            longint'(va));
+      if (!change_leaf(leaf_addr(space, longint'(va)), fence_req)) return 0;
     end
     cover_fence = send(core, fence_req, $sformatf("covering fence %0d", changes));
     changes++;

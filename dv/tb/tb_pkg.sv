@@ -117,6 +117,11 @@ package tb_pkg;
     input request_bits_t request,
     input longint cycle
   );
+  import "DPI-C" function int dkt_dpi_covers(
+    input request_bits_t request,
+    input longint addr,
+    input longint value
+  );
   import "DPI-C" function void dkt_dpi_fence_answer(
     input int fence,
     input longint cycle
