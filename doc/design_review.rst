@@ -25,7 +25,7 @@ not pass, says so in the last column.
      - high
      - No-fill bit per miss slot, set by any fence covering the slot while it
        is outstanding. A clear wins over a refill on the same edge.
-     - Fix in the RTL (L1 no-fill bits). The top-level fence sweep is not written yet.
+     - Fix in the RTL (L1 no-fill bits). dv/tb fence_sweep sweeps both fence kinds over an L2-hit refill and a walk-result delivery. It fails on upper-half pages (README known issues).
    * - 2
      - 512 hfence.gvma gpa fences on one VMID exhaust the 8-bit epoch window
        and stall the whole fence unit, so other VMs miss their bounds.
@@ -34,7 +34,7 @@ not pass, says so in the last column.
        with its current value reached an SRAM array. Only the fence on an
        exhausted register stalls. The scrubber sweeps the banks and the G-TLB
        in parallel and turns urgent at half window.
-     - dv/unit/ctx burst512 and starved pass. The top-level burst and wrap tests are not written yet.
+     - dv/unit/ctx burst512 and starved pass. dv/tb fence_burst measures every fence at 2 cycles with L2 traffic on four cores, but stops at a G-TLB assertion under make test.
    * - 3
      - All three native sizes present and their bank bits equal, so the three
        probes share a bank and the hit answers in cycle 9.
@@ -49,7 +49,7 @@ not pass, says so in the last column.
      - Tables keyed by raw values, both CAMs searched in parallel in t+1 with
        registered match lines, precomputed next epochs loaded in t+2. A slice
        takes a fence only with the fence unit's grant.
-     - Fix in the RTL. dv/unit/ctx fence_kinds checks status and masks at exactly t+2. No synthesis run and no top-level fence latency test yet.
+     - Fix in the RTL. dv/unit/ctx fence_kinds checks status and masks at exactly t+2. dv/tb fence_take_effect and fence_all_cores measure 2 cycles (fence_all_cores stops at a G-TLB assertion). No tree apply in the same cycle, no synthesis run.
    * - 5
      - A broadcast fence from a leaf instance took effect locally only after
        its round trip through the root.
@@ -64,7 +64,7 @@ not pass, says so in the last column.
      - Combined entries record their VS leaf size and flop arrays probe at
        it. An L2 fill of a split entry sets a split bit, and an address fence
        that meets it is escalated to an epoch advance.
-     - Fix in the RTL (VS leaf size in entries, split bits). dv/unit/ctx split passes. The top-level fence tests are not written yet.
+     - Fix in the RTL (VS leaf size in entries, split bits). dv/unit/ctx split passes. dv/tb fence_split checks every filled page and a mid-walk page, and stops at a G-TLB assertion.
    * - 7
      - A poisoned walk went on reading tables after its fence retired and
        returned a mix of old and new table contents.
@@ -72,14 +72,14 @@ not pass, says so in the last column.
      - Poison restarts the walk from the root after its outstanding read is
        drained. Only a walk poisoned after its last read answers, and it
        fills nothing.
-     - dv/unit/walk poison passes (poison at every step, restart, no fill). The top-level test with a rewritten table is not written yet.
+     - dv/unit/walk poison passes (poison at every step, restart, no fill). dv/tb fence_poison reuses the old leaf table after each fence and stops at a G-TLB assertion. dv/tb fence_random changes tables between fences.
    * - 8
      - A loop of address fences keeps two banks busy with probes, so fills and
        lookups to them never win.
      - medium
      - Age guard in bank arbitration: a fill or lookup that waited 8 cycles
        takes the next bank cycle.
-     - Fix in the RTL (L2 age guard). No committed test yet.
+     - Fix in the RTL (L2 age guard). dv/tb fence_stream passes (worst lookup 6,163 cycles against the bound of 9,472).
    * - 9
      - Four misses to one page on consecutive cycles send four L2 lookups and
        leave the page in several L1 entries.
@@ -100,13 +100,13 @@ not pass, says so in the last column.
      - high
      - An address fence sets the no-fill bit of every outstanding slot of the
        fenced contexts, whatever its address.
-     - Fix in the RTL (L1 slots). No committed test yet.
+     - Fix in the RTL (L1 slots). dv/tb fence_corners (2M refill part) passes that part.
    * - R2
      - A request made after a context fence merges into a miss slot that
        still returns the old translation.
      - high
      - A slot with its no-fill bit set accepts no secondaries.
-     - Fix in the RTL (L1 slots). No committed test yet.
+     - Fix in the RTL (L1 slots). dv/tb fence_corners (late-merge part, address fences) fails on an upper-half page.
    * - R3
      - A remote instance acks a broadcast fence while a covered old result is
        still waiting for its core, which accepts it after the fence retired.
@@ -127,7 +127,7 @@ not pass, says so in the last column.
      - high
      - G-TLB and G walk-cache lookups of the fenced VMID are held from the
        epoch advance until the probe has finished.
-     - dv/unit/wc probe_hold passes.
+     - dv/unit/wc probe_hold passes. dv/tb fence_corners (remapped leaf table part) passes that part.
    * - R6
      - One core fencing every 500 cycles keeps restarting another core's
        960-cycle walk, which never answers.

@@ -170,7 +170,7 @@ them, so a run that does not reach a point fails.
 Not yet run
 -----------
 
-Fence tests at the top level (the take-effect bound, fills racing each fence
-type, the design-review sweeps), the four-instance tree, coverage
-measurement, formal proofs, synthesis and layout have not been run. The known
-issues list in the README names each.
+The four-instance tree, coverage measurement, formal proofs, synthesis and
+layout have not been run. The fence tests exist but most of them stop at a
+G-TLB assertion, and two find stale translations after address fences on
+upper-half pages. The known issues list in the README names each.

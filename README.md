@@ -77,9 +77,23 @@ instance, zero contention.
 | Reads of a cold Sv48-over-Sv48x4 4K walk | 24 | 24 | `walk_reads` |
 | Reads of a walk with the VS walk cache and G-TLB warm | 1 | 1 | `walk_reads` |
 
-Not measured yet: the two-cycle context-fence bound and the 64-cycle
-broadcast bound (no fence test at the top level), and timing at 2.6 ns
-(no synthesis run).
+The fence figures below come from the fence tests of `make test UNIT=dv/tb`.
+The G-TLB assertion named under known issues stops most of those runs under
+`make test`, so the figures marked with an asterisk were read from the same
+build's simulator run by hand with `+verilator+error+limit+100000`, which
+reports that assertion and goes on.
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Context fence take-effect, every form, from its handshake | at most 2 cycles | 2 | `fence_take_effect` |
+| Address fence (hfence.vvma va, sfence.vma va) take-effect for lookups, lower-half pages | by its answer | 2 (answer after 9) | `fence_take_effect` |
+| Address fence take-effect for lookups, upper-half pages | by its answer | 7 (answer after 9) | `fence_take_effect` |
+| Eight cores fencing in one cycle, each from its own handshake | at most 2 cycles | 2, handshakes over 8 cycles | `fence_all_cores`* |
+| 512 hfence.gvma gpa on one VMID with fills between, and another VMID's fences | at most 2 cycles | 2 and 2, answers within 11 and 6 cycles | `fence_burst`* |
+| Worst lookup latency under an address fence every cycle on the same banks | response bound 9,472 | 6,163 (0.13 lookups per cycle) | `fence_stream` |
+
+Not measured yet: the 64-cycle broadcast bound (no four-instance
+testbench), and timing at 2.6 ns (no synthesis run).
 
 ## Known issues
 
@@ -92,7 +106,10 @@ issues. They run in every `make test` and do not fail it.
 | Walker restart under stress | `dv/unit/walk` test `stress` on seed 6 sees a restarted walk read a VS entry where a G-stage read of the table address is due, then commit an L2 fill the reference does not expect. Listed in `dv/known_issues.txt`. |
 | Urgent scrub in the G-TLB | `dv/unit/wc` test `random` on seed 14 sees an urgent scrub set wait past the testbench bound while lookups keep the G-TLB busy. Listed in `dv/known_issues.txt`. |
 | Shootdown tree not built | A fence with the broadcast bit is applied in its own instance only. The shootdown links stay idle (no valid, no credit), and the four-instance testbench does not exist yet. |
-| Fences not tested at the top level | The fence unit, kills, probes and walker poison are in the RTL, but no top-level test issues a fence yet, so the two-cycle take-effect bound and the fill-versus-fence races are not measured. |
+| G-TLB assertion under fences | The G-TLB's FillHeld assertion fails in the `dv/tb` tests `fence_all_cores`, `fence_burst`, `fence_split`, `fence_poison`, `fence_corners` and `fence_random`, which stops each run. The tests stay in `dv/tb/tests`. |
+| Address fences on upper-half pages | hfence.vvma va and sfence.vma va leave the old translation of a page with VA bit 63 set in the L1 and the L2, so a request made after the fence was answered gets it (`dv/tb` tests `fence_corners`, late-merge part, and `fence_sweep`, L2-hit part). The same forms on such pages take effect for lookups only at t+7. |
+| L2 fill after an address fence | In `fence_sweep` the first eight L2-hit passes find the page walked by another core 20 cycles earlier missing from the L2. No rule of the interface is broken, but those passes test no L2 hit. |
+| Fence stream throughput | Under an address fence every cycle, lookups of the same banks take up to 6,163 cycles, within the interface's response bound of 9,472 but far above the L2-hit latency. |
 | Broadcast-ack and restart-limit rules not built | The rule that an instance acks a broadcast fence only after covered old responses are delivered, and the hold of covering fences after repeated walk restarts, are specified but not in the RTL. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends. A request offered then is accepted one cycle later. |
 | L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. No test reaches that case. |
