@@ -1040,8 +1040,9 @@ static uint64_t corrupt(uint64_t pte, const record_t *r) {
   }
 }
 
-static void corrupt_tables(void) {
-  if (model.malformed <= 0.0) return;
+static int corrupt_tables(void) {
+  int corrupted = 0;
+  if (model.malformed <= 0.0) return 0;
   for (uint32_t i = 0; i < REG_BUCKETS; i++)
     for (record_t *r = model.records[i]; r; r = r->next) {
       // a napot range is corrupted as a whole, because a cached range hides its other entries
@@ -1049,7 +1050,9 @@ static void corrupt_tables(void) {
       if (!chance(model.malformed)) continue;
       uint64_t value = corrupt(dkt_model_peek(r->addr), r);
       for (int k = 0; k < (r->napot ? 16 : 1); k++) dkt_model_poke(r->addr + 8ull * k, value);
+      corrupted++;
     }
+  return corrupted;
 }
 
 static void populate(int space, int maps, int pages) {
@@ -1109,6 +1112,15 @@ int dkt_model_build_world(int vms, int maps_per_space, int pages_per_map) {
 }
 
 int dkt_model_target_count(void) { return model.target_count; }
+
+// tables built by the testbench itself, corrupted at the rate given to dkt_model_init
+int dkt_model_corrupt_tables(int *entries) {
+  *entries = 0;
+  for (uint32_t i = 0; i < REG_BUCKETS; i++)
+    for (record_t *r = model.records[i]; r; r = r->next)
+      if (!(r->napot && (r->addr & 0x78))) (*entries)++;
+  return corrupt_tables();
+}
 
 static void fill_context(dkt_request *req, int space) {
   context_of(&model.spaces[space], &req->virt, &req->satp, &req->hgatp);

@@ -99,6 +99,7 @@ int dkt_model_fence(const dkt_request *req);
 int dkt_model_build_world(int vms, int maps_per_space, int pages_per_map);
 void dkt_model_random_request(int core, dkt_request *req);
 int dkt_model_target_count(void);
+int dkt_model_corrupt_tables(int *entries);
 
 // helpers shared with the self-test
 uint64_t dkt_model_rand(void);

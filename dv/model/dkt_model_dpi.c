@@ -163,6 +163,8 @@ void dkt_dpi_random_request(int core, svBitVecVal *bits) {
 
 long long dkt_dpi_random_attr(int kind) { return (long long)dkt_model_random_attr(kind); }
 
+int dkt_dpi_corrupt_tables(int *entries) { return dkt_model_corrupt_tables(entries); }
+
 #ifdef __cplusplus
 }
 #endif
