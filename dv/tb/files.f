@@ -9,3 +9,5 @@ dv/model/test_model.c
 dv/tb/tb_dut_if.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_top.sv
+dv/tb/tb_l2_req_monitor.sv
+dv/tb/tb_epoch_monitor.sv

@@ -54,6 +54,8 @@ class tb_item;
   longint accept_cycle;
   longint valid_cycle;
   longint stall_mark;
+  longint port_stall_mark;
+  longint port_stalls;
   int version_low;
   bit late_reported;
   bit has_intent;
@@ -68,6 +70,8 @@ class tb_item;
     accept_cycle = -1;
     valid_cycle = -1;
     stall_mark = 0;
+    port_stall_mark = 0;
+    port_stalls = 0;
     version_low = 0;
     late_reported = 1'b0;
     has_intent = 1'b0;
@@ -169,3 +173,43 @@ function automatic string describe_response(core_resp_t resp);
       resp.implicit_access
   );
 endfunction
+
+// counts from the monitors bound to unit ports
+class tb_probe;
+  static longint l2_lookups[NUM_CORES];
+  static longint forced_walks[NUM_CORES];
+  static longint blocked_fences = 0;
+  static longint vs_steps[VMID_ENTRIES];
+  static longint g_steps[VMID_ENTRIES];
+  static longint vs_wraps[VMID_ENTRIES];
+  static longint g_wraps[VMID_ENTRIES];
+  static longint odd_steps = 0;
+
+  static function void l2_lookup(int core, logic force_walk);
+    l2_lookups[core]++;
+    if (force_walk) forced_walks[core]++;
+  endfunction
+
+  static function void fence_blocked();
+    blocked_fences++;
+  endfunction
+
+  // an epoch moves by one, and passes from 255 to 0 on a wrap
+  static function void epoch_step(int vmid_idx, bit g_stage, logic [EPOCH_W-1:0] from,
+                                  logic [EPOCH_W-1:0] to);
+    if (to != EPOCH_W'(from + 1)) odd_steps++;
+    if (g_stage) begin
+      g_steps[vmid_idx]++;
+      if (to < from) g_wraps[vmid_idx]++;
+    end else begin
+      vs_steps[vmid_idx]++;
+      if (to < from) vs_wraps[vmid_idx]++;
+    end
+  endfunction
+
+  static function longint total_lookups();
+    longint sum = 0;
+    foreach (l2_lookups[c]) sum += l2_lookups[c];
+    return sum;
+  endfunction
+endclass

@@ -1,0 +1,41 @@
+// epoch changes and blocked fences at the context-table ports
+module tb_epoch_monitor
+  import dkt_pkg::*;
+(
+  input logic       clk,
+  input logic       rst_n,
+  input logic [VMID_ENTRIES-1:0][EPOCH_W-1:0] vs_epoch,
+  input logic [VMID_ENTRIES-1:0][EPOCH_W-1:0] g_epoch,
+  input logic       fence_status_valid,
+  input logic       fence_blocked
+);
+  logic [VMID_ENTRIES-1:0][EPOCH_W-1:0] last_vs;
+  logic [VMID_ENTRIES-1:0][EPOCH_W-1:0] last_g;
+  logic                                 primed;
+
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      primed <= 1'b0;
+    end else begin
+      primed <= 1'b1;
+      last_vs <= vs_epoch;
+      last_g  <= g_epoch;
+      if (fence_status_valid && fence_blocked) tb_pkg::tb_probe::fence_blocked();
+      if (primed)
+        for (int v = 0; v < VMID_ENTRIES; v++) begin
+          if (vs_epoch[v] != last_vs[v])
+            tb_pkg::tb_probe::epoch_step(v, 1'b0, last_vs[v], vs_epoch[v]);
+          if (g_epoch[v] != last_g[v])
+            tb_pkg::tb_probe::epoch_step(v, 1'b1, last_g[v], g_epoch[v]);
+        end
+    end
+endmodule
+
+bind dkt_ctx tb_epoch_monitor u_tb_epoch_monitor (
+  .clk               (clk_i),
+  .rst_n             (rst_ni),
+  .vs_epoch          (ctx_state_o.vs_epoch),
+  .g_epoch           (ctx_state_o.g_epoch),
+  .fence_status_valid(fence_status_valid_o),
+  .fence_blocked     (fence_blocked_o)
+);
