@@ -143,47 +143,77 @@ class tb_l2_hit_latency_test extends tb_case_list;
   endtask
 endclass
 
-// memory reads of a cold and of a warm sv48 over sv48x4 4K walk
+// memory reads of cold and warm walks; a warm walk finds its leaf table in the vs walk cache
+// and its final page in the g-tlb
 class tb_walk_reads_test extends tb_case_list;
-  int vs;
-  int g;
-  longint unsigned cold_va;
-  longint unsigned warm_va;
+  typedef struct {
+    string name;
+    int space;
+    longint unsigned cold_va;
+    longint unsigned warm_va;
+    bit warm;
+  } walk_case_t;
+
+  walk_case_t walks[$];
 
   function new(tb_env test_env);
     super.new(test_env);
   endfunction
 
-  virtual function void build();
+  // the warm page is another leaf of the same leaf table on the same guest-physical page
+  function void add_walk(string name, int g_mode, int vs_mode, int vs_size, int g_size, bit warm);
+    walk_case_t w;
+    int vs;
+    int g;
+    int span = vs_size == PAGE_4K ? 12 : (vs_size == PAGE_64K ? 16 : 12 + 9 * (vs_size - 1));
+    int top = vs_size == PAGE_64K ? 20 : span + 7;
     longint unsigned gpa;
-    vs = guest_space(9, 9, PAGE_4K, g);
-    cold_va = dkt_dpi_map_random(vs, PAGE_4K, VS_RWX);
-    check_address(cold_va, "the cold page");
-    void'(dkt_dpi_cover(vs, cold_va, PAGE_4K, G_RWX));
+    w.name = name;
+    w.warm = warm;
+    if (g_mode == 0) begin
+      vs = host_space(vs_mode);
+      w.cold_va = dkt_dpi_map_random(vs, vs_size, VS_RWX);
+    end else begin
+      w.cold_va = nested(g_mode, vs_mode, vs_size, g_size, vs, g);
+    end
+    check_address(w.cold_va, name);
+    w.space = vs;
+    w.warm_va = NO_ADDRESS;
+    if (warm && w.cold_va != NO_ADDRESS) begin
+      gpa = final_gpa(vs, w.cold_va) & ~((64'h1 << span) - 1);
+      for (int bit_index = span; bit_index <= top && w.warm_va == NO_ADDRESS; bit_index++)
+      if (dkt_dpi_map(vs, w.cold_va ^ (64'h1 << bit_index), gpa, vs_size, VS_RWX) == 0)
+        w.warm_va = w.cold_va ^ (64'h1 << bit_index);
+      check_address(w.warm_va, {name, " warm page"});
+    end
+    walks.push_back(w);
+  endfunction
 
-    // the next page shares the vs leaf table and the final guest page
-    gpa = final_gpa(vs, cold_va);
-    warm_va = cold_va ^ 64'h1000;
-    if (dkt_dpi_map(vs, warm_va, gpa & ~64'hfff, PAGE_4K, VS_RWX) != 0)
-      tb_log::error("test setup: warm page");
+  virtual function void build();
+    add_walk("sv48_sv48x4_4k", 9, 9, PAGE_4K, PAGE_4K, 1'b1);
+    add_walk("sv39_sv39x4_4k", 8, 8, PAGE_4K, PAGE_4K, 1'b1);
+    add_walk("sv48_sv48x4_2m_over_4k", 9, 9, PAGE_2M, PAGE_4K, 1'b1);
+    add_walk("sv39_sv39x4_1g_over_2m", 8, 8, PAGE_1G, PAGE_2M, 1'b1);
+    add_walk("sv48_sv48x4_512g_over_1g", 9, 9, PAGE_512G, PAGE_1G, 1'b0);
+    add_walk("sv39_sv39x4_4k_over_1g", 8, 8, PAGE_4K, PAGE_1G, 1'b1);
+    add_walk("sv48_sv39x4_64k_over_64k", 8, 9, PAGE_64K, PAGE_64K, 1'b1);
+    add_walk("sv48_4k_single_stage", 0, 9, PAGE_4K, PAGE_4K, 1'b0);
+    add_walk("sv39_2m_single_stage", 0, 8, PAGE_2M, PAGE_4K, 1'b0);
   endfunction
 
   task count_walk(tb_item item, string name, int required);
     longint start = env.axi.reads;
     longint per_id[NUM_WALKERS];
     longint most = 0;
-    int refs;
     int count;
     foreach (per_id[i]) per_id[i] = env.axi.id_reads[i];
     drain(name);
     count = int'(env.axi.reads - start);
     foreach (per_id[i])
       if (env.axi.id_reads[i] - per_id[i] > most) most = env.axi.id_reads[i] - per_id[i];
-    void'(model_response(item.req, dkt_dpi_version(), refs));
     tb_log::measure(name, $sformatf("%0d", count));
-    tb_log::info($sformatf(
-                 "%s: %0d reads, %0d on one walker id, model cold walk %0d", name, count, most, refs
-                 ));
+    tb_log::info($sformatf("%s: %0d reads, %0d on one walker id, %0d expected", name, count, most,
+                           required));
     if (count != required)
       tb_log::error($sformatf("%s made %0d memory reads, %0d required", name, count, required));
     if (most != longint'(count))
@@ -191,17 +221,28 @@ class tb_walk_reads_test extends tb_case_list;
   endtask
 
   virtual task body();
-    tb_item item;
     env.set_rates(100, 100);
     env.axi.latency_max = 3;
+    foreach (walks[i]) begin
+      tb_item item;
+      int refs;
+      core_req_t req = request(walks[i].space, walks[i].cold_va + 64'h20, ACC_LOAD);
 
-    item = send(0, request(vs, cold_va + 64'h20, ACC_LOAD), "cold walk");
-    item.expect_status(RESP_OK);
-    count_walk(item, "cold_walk_reads", 24);
+      // the model counts the cold walk from the tables
+      void'(model_response(req, dkt_dpi_version(), refs));
+      if (walks[i].name == "sv48_sv48x4_4k" && refs != 24)
+        tb_log::error($sformatf("the model counts %0d reads for a cold sv48 over sv48x4 4K walk",
+                                refs));
+      item = send(0, req, {walks[i].name, " cold walk"});
+      item.expect_status(RESP_OK);
+      count_walk(item, $sformatf("cold_walk_reads_%s", walks[i].name), refs);
+      if (!walks[i].warm || walks[i].warm_va == NO_ADDRESS) continue;
 
-    env.wait_cycles(20);
-    item = send(0, request(vs, warm_va + 64'h20, ACC_LOAD), "warm walk");
-    item.expect_status(RESP_OK);
-    count_walk(item, "warm_walk_reads", 1);
+      env.wait_cycles(20);
+      item = send(0, request(walks[i].space, walks[i].warm_va + 64'h20, ACC_LOAD),
+                  {walks[i].name, " warm walk"});
+      item.expect_status(RESP_OK);
+      count_walk(item, $sformatf("warm_walk_reads_%s", walks[i].name), 1);
+    end
   endtask
 endclass
