@@ -614,3 +614,377 @@ class tb_merge_test extends tb_case_list;
     drain("second round");
   endtask
 endclass
+
+// back-to-back misses to one cold page from one core: one l2 lookup, one walk, then l1 hits
+class tb_same_page_test extends tb_case_list;
+  int page_space[$];
+  longint unsigned page_va[$];
+  longint unsigned page_bad_va[$];
+  string page_name[$];
+
+  function new(tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  // bad_va fails the address check before any lookup, so it makes the context current without a walk
+  function void add_page(int space, longint unsigned va, longint unsigned bad_va, string name);
+    check_address(va, name);
+    page_space.push_back(space);
+    page_va.push_back(va);
+    page_bad_va.push_back(bad_va);
+    page_name.push_back(name);
+  endfunction
+
+  // a fresh context for every page keeps every first walk cold
+  virtual function void build();
+    int vs;
+    int g;
+    int host;
+    longint unsigned va;
+    va = nested(9, 9, PAGE_4K, PAGE_4K, vs, g);
+    add_page(vs, va, va ^ (64'h1 << 50), "sv48 over sv48x4 4K");
+    va = nested(8, 8, PAGE_4K, PAGE_4K, vs, g);
+    add_page(vs, va, va ^ (64'h1 << 45), "sv39 over sv39x4 4K");
+    va = nested(9, 8, PAGE_2M, PAGE_4K, vs, g);
+    if (va != NO_ADDRESS) void'(dkt_dpi_cover(vs, va + 64'h3000, PAGE_4K, G_RWX));
+    add_page(vs, va + 64'h3000, va ^ (64'h1 << 45), "sv39 2M over sv48x4 4K");
+    va = nested(8, 9, PAGE_4K, PAGE_2M, vs, g);
+    add_page(vs, va, va ^ (64'h1 << 50), "sv48 4K over sv39x4 2M");
+    va = nested(9, 0, PAGE_4K, PAGE_4K, vs, g);
+    add_page(vs, va, va | (64'h1 << 50), "bare over sv48x4 4K");
+    host = host_space(9);
+    va   = dkt_dpi_map_random(host, PAGE_4K, VS_RWX);
+    add_page(host, va, va ^ (64'h1 << 50), "host sv48 4K");
+    host = host_space(8);
+    va   = dkt_dpi_map_random(host, PAGE_64K, VS_RWX);
+    add_page(host, va + 64'h5000, va ^ (64'h1 << 45), "host sv39 64K");
+    va = nested(9, 9, PAGE_4K, PAGE_4K, vs, g);
+    add_page(vs, va, va ^ (64'h1 << 50), "sv48 over sv48x4 4K, eight requests");
+  endfunction
+
+  function void burst(int index, int core, int count, string what, ref tb_item items[$]);
+    for (int k = 0; k < count; k++) begin
+      core_req_t req = request(page_space[index], page_va[index] + longint'((k * 328 + 8) % 4096),
+                               access_e'(k % 3));
+      tb_item item = send(core, req, $sformatf("%s %s request %0d", page_name[index], what, k));
+      item.expect_status(RESP_OK);
+      items.push_back(item);
+    end
+  endfunction
+
+  virtual task body();
+    env.set_rates(100, 100);
+    env.axi.latency_max = 3;
+    foreach (page_va[i]) begin
+      tb_item misses[$];
+      tb_item hits[$];
+      int core = i % NUM_CORES;
+      int count = i == page_va.size() - 1 ? L1_SLOTS : 4 + i % 4;
+      longint lookups = tb_probe::l2_lookups[core];
+      longint reads = env.axi.reads;
+      longint gap;
+      int refs;
+      tb_item warm;
+
+      warm = send(core, request(page_space[i], page_bad_va[i], ACC_LOAD), {page_name[i], " context"});
+      warm.expect_status(page_name[i].substr(0, 3) == "bare" ? RESP_GUEST_PAGE_FAULT :
+                             RESP_PAGE_FAULT);
+      drain({page_name[i], " context"});
+      lookups = tb_probe::l2_lookups[core];
+      reads = env.axi.reads;
+
+      burst(i, core, count, "miss", misses);
+      drain(page_name[i]);
+      void'(model_response(misses[0].req, dkt_dpi_version(), refs));
+      foreach (misses[k])
+      if (k > 0 && misses[k].accept_cycle != misses[k-1].accept_cycle + 1)
+        tb_log::error($sformatf(
+                      "%s: request %0d accepted %0d cycles after the one before, the burst is not back to back",
+                      page_name[i],
+                      k,
+                      misses[k].accept_cycle - misses[k-1].accept_cycle
+                      ));
+      tb_log::info($sformatf(
+                   "%s: %0d back-to-back misses on core %0d, %0d l2 lookups, %0d reads, model cold walk %0d",
+                   page_name[i],
+                   count,
+                   core,
+                   tb_probe::l2_lookups[core] - lookups,
+                   env.axi.reads - reads,
+                   refs
+                   ));
+      if (tb_probe::l2_lookups[core] - lookups != 1)
+        tb_log::error($sformatf(
+                      "%s: %0d back-to-back misses made %0d l2 lookups, one expected",
+                      page_name[i],
+                      count,
+                      tb_probe::l2_lookups[core] - lookups
+                      ));
+      if (env.axi.reads - reads != longint'(refs))
+        tb_log::error($sformatf(
+                      "%s: %0d memory reads, the model's one cold walk makes %0d",
+                      page_name[i],
+                      env.axi.reads - reads,
+                      refs
+                      ));
+
+      lookups = tb_probe::l2_lookups[core];
+      reads   = env.axi.reads;
+      burst(i, core, count, "hit", hits);
+      drain({page_name[i], " hits"});
+      foreach (hits[k]) begin
+        gap = hits[k].valid_cycle - hits[k].accept_cycle;
+        if (gap > 2)
+          tb_log::error($sformatf(
+                        "%s: request %0d after the fill answered in %0d cycles, an l1 hit takes 2",
+                        page_name[i],
+                        k,
+                        gap
+                        ));
+      end
+      if (tb_probe::l2_lookups[core] != lookups || env.axi.reads != reads)
+        tb_log::error($sformatf(
+                      "%s: hits made %0d l2 lookups and %0d reads",
+                      page_name[i],
+                      tb_probe::l2_lookups[core] - lookups,
+                      env.axi.reads - reads
+                      ));
+    end
+  endtask
+endclass
+
+// two vs page tables of one vm, both with asid 0, never share a translation
+class tb_asid_zero_test extends tb_case_list;
+  localparam int PAIRS = 2;
+  localparam int PAGES = 24;
+
+  int tables[PAIRS][2];
+  longint unsigned page_va[PAIRS][$];
+  longint simultaneous;
+
+  function new(tb_env test_env);
+    super.new(test_env);
+    simultaneous = 0;
+  endfunction
+
+  virtual function void build();
+    int sizes[3] = '{PAGE_4K, PAGE_64K, PAGE_2M};
+    int g = dkt_dpi_space(SPACE_G, 9, -1, next_vmid);
+    next_vmid++;
+
+    for (int p = 0; p < PAIRS; p++)
+    for (int k = 0; k < 2; k++) begin
+      tables[p][k] = dkt_dpi_space(SPACE_VS, p == 0 ? 9 : 8, g, 0);
+      dkt_dpi_set_pool(tables[p][k], k == 0 ? PAGE_4K : PAGE_2M);
+    end
+
+    for (int p = 0; p < PAIRS; p++)
+    for (int n = 0; n < PAGES; n++) begin
+      int size = sizes[n % 3];
+      longint unsigned bytes = size == PAGE_4K ? 64'h1000 : (size == PAGE_64K ? 64'h1_0000 : 64'h20_0000);
+      longint unsigned va = dkt_dpi_map_random(tables[p][0], size, VS_RWX);
+      longint unsigned gpa = (rng.next() % (64'h1 << 49)) & ~(bytes - 1);
+      longint unsigned page;
+      check_address(va, "an asid 0 page");
+      if (va == NO_ADDRESS) continue;
+      page = va + ((rng.next() % bytes) & ~64'hfff);
+      void'(dkt_dpi_cover(tables[p][0], page, PAGE_4K, G_RWX));
+
+      // the last pages stay unmapped in the second table
+      if (n < PAGES - 3) begin
+        if (dkt_dpi_map(tables[p][1], va, gpa, size, VS_RWX) != 0) continue;
+        void'(dkt_dpi_cover(tables[p][1], page, PAGE_4K, G_RWX));
+      end
+      page_va[p].push_back(page);
+    end
+  endfunction
+
+  virtual function void check_setup();
+    foreach (page_va[p])
+    if (page_va[p].size() < PAGES - 4)
+      tb_log::error($sformatf("test setup: only %0d pages of pair %0d mapped", page_va[p].size(), p));
+  endfunction
+
+  // one pair of requests per core pair, offered in the same cycle
+  task round(bit drained);
+    tb_item first[$];
+    tb_item second[$];
+    for (int c = 0; c < NUM_CORES; c += 2) begin
+      int p = rng.below(PAIRS);
+      int n = rng.below(page_va[p].size());
+      bit swap = rng.percent(50);
+      longint unsigned va = page_va[p][n] + longint'(rng.below(512) * 8);
+      access_e access = access_e'(rng.below(3));
+      first.push_back(send(c, request(tables[p][swap], va, access), $sformatf(
+                      "pair %0d table %0d page %0d", p, swap, n)));
+      second.push_back(send(c + 1, request(tables[p][!swap], va, access), $sformatf(
+                       "pair %0d table %0d page %0d", p, !swap, n)));
+    end
+    if (!drained) return;
+    drain("asid 0 round");
+    foreach (first[i])
+    if (first[i].accept_cycle == second[i].accept_cycle) simultaneous++;
+  endtask
+
+  virtual task body();
+    env.axi.latency_max = 6;
+    check_setup();
+
+    // cold pages, both tables in the same cycle
+    env.set_rates(100, 100);
+    for (int r = 0; r < 64; r++) round(1'b1);
+
+    // then mostly hits, with backpressure and context switches in every slice
+    env.randomize_rates();
+    for (int r = 0; r < 400; r++) round(1'b0);
+    drain("asid 0 traffic");
+
+    tb_log::info($sformatf("%0d pairs of requests on one va accepted in the same cycle",
+                           simultaneous));
+    if (simultaneous == 0) tb_log::error("no pair of requests was accepted in the same cycle");
+  endtask
+endclass
+
+// one vmid's epochs driven around their window many times under lookup traffic on every core
+class tb_epoch_wrap_test extends tb_case_list;
+  localparam int BUSY_PAGES = 96;
+  localparam int COLD_PAGES = 160;
+  localparam int FENCED_PAGES = 12;
+
+  int busy_space[NUM_CORES];
+  longint unsigned busy_va[NUM_CORES][$];
+  longint unsigned cold_va[NUM_CORES][$];
+  int fenced_space;
+  longint unsigned fenced_va[$];
+  int wraps_required;
+  int fence_limit;
+  int gvma_percent;
+
+  function new(tb_env test_env);
+    super.new(test_env);
+    wraps_required = 4;
+    fence_limit = 4000;
+    gvma_percent = 25;
+  endfunction
+
+  virtual function void configure();
+    void'($value$plusargs("wraps=%d", wraps_required));
+    void'($value$plusargs("gvma_percent=%d", gvma_percent));
+  endfunction
+
+  function longint unsigned mapped_page(int space);
+    longint unsigned va = dkt_dpi_map_random(space, PAGE_4K, VS_RWX);
+    check_address(va, "an epoch-wrap page");
+    if (va != NO_ADDRESS) void'(dkt_dpi_cover(space, va, PAGE_4K, G_RWX));
+    return va;
+  endfunction
+
+  virtual function void build();
+    int g;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      busy_space[c] = guest_space(c % 2 == 0 ? 9 : 8, 9, PAGE_2M, g);
+      for (int p = 0; p < BUSY_PAGES; p++) busy_va[c].push_back(mapped_page(busy_space[c]));
+      for (int p = 0; p < COLD_PAGES; p++) cold_va[c].push_back(mapped_page(busy_space[c]));
+    end
+    fenced_space = guest_space(8, 8, PAGE_2M, g);
+    for (int p = 0; p < FENCED_PAGES; p++) fenced_va.push_back(mapped_page(fenced_space));
+  endfunction
+
+  function core_req_t fence(bit g_stage);
+    core_req_t req = request(fenced_space, 0, ACC_LOAD);
+    req.op = g_stage ? OP_HFENCE_GVMA : OP_HFENCE_VVMA;
+    req.rs1 = '0;
+    req.rs1_x0 = 1'b1;
+    req.rs2_x0 = !g_stage;
+    req.rs2 = g_stage ? ASID_W'(req.hgatp.id[VMID_W-1:0]) : '0;
+    return req;
+  endfunction
+
+  function int most_vs_wraps();
+    longint most = 0;
+    foreach (tb_probe::vs_wraps[v]) if (tb_probe::vs_wraps[v] > most) most = tb_probe::vs_wraps[v];
+    return int'(most);
+  endfunction
+
+  function int most_g_wraps();
+    longint most = 0;
+    foreach (tb_probe::g_wraps[v]) if (tb_probe::g_wraps[v] > most) most = tb_probe::g_wraps[v];
+    return int'(most);
+  endfunction
+
+  virtual task body();
+    int busy_next[NUM_CORES];
+    int fences = 0;
+    int gvma_fences = 0;
+    tb_item last_fence = null;
+    tb_item since_fence = null;
+    longint start = env.cycle;
+
+    env.set_rates(100, 100);
+    env.axi.latency_min = 1;
+    env.axi.latency_max = 4;
+    foreach (busy_next[c]) busy_next[c] = 0;
+
+    while (most_vs_wraps() < wraps_required && fences < fence_limit && !env.hung &&
+           env.cycle - start < 64'd2_000_000) begin
+      // lookups on every core: l2 hits past the l1's reach, cold pages, the fenced vm
+      for (int c = 0; c < NUM_CORES - 1; c++)
+      while (env.cores[c].queue.size() < 2) begin
+        core_req_t req;
+        int pick = rng.below(16);
+        if (pick == 0 && cold_va[c].size() > 0) begin
+          req = request(busy_space[c], cold_va[c].pop_front(), ACC_LOAD);
+        end else if (pick < 3) begin
+          req = request(fenced_space, fenced_va[rng.below(FENCED_PAGES)], access_e'(rng.below(3)));
+        end else begin
+          req = request(busy_space[c], busy_va[c][busy_next[c]], access_e'(rng.below(3)));
+          busy_next[c] = (busy_next[c] + 1) % BUSY_PAGES;
+        end
+        void'(send(c, req, "lookup"));
+      end
+
+      // the last core fences once a walk of the fenced vm has refilled since its previous fence
+      if (since_fence != null && since_fence.answered && since_fence.resp.status != RESP_OK)
+        since_fence = null;
+      if (env.cores[NUM_CORES-1].queue.size() == 0) begin
+        if ((last_fence == null || last_fence.answered) && since_fence != null &&
+            since_fence.answered && since_fence.resp.status == RESP_OK) begin
+          bit g_stage = rng.percent(gvma_percent);
+          last_fence = send(NUM_CORES - 1, fence(g_stage), $sformatf("fence %0d", fences));
+          since_fence = null;
+          fences++;
+          if (g_stage) gvma_fences++;
+          if (fences % 256 == 0)
+            tb_log::info($sformatf("%0d fences, vs epoch wrapped %0d times, g epoch %0d times",
+                                   fences, most_vs_wraps(), most_g_wraps()));
+        end else begin
+          tb_item item = send(NUM_CORES - 1, request(
+              fenced_space, fenced_va[rng.below(FENCED_PAGES)], ACC_LOAD), "fenced vm lookup");
+          if (since_fence == null && (last_fence == null || last_fence.answered))
+            since_fence = item;
+        end
+      end
+      @(posedge env.vif.clk);
+    end
+    drain("epoch wrap");
+
+    tb_log::info($sformatf(
+                 "%0d fences (%0d hfence.gvma) in %0d cycles, %0d blocked on a floor, %0d epoch steps other than +1",
+                 fences,
+                 gvma_fences,
+                 env.cycle - start,
+                 tb_probe::blocked_fences,
+                 tb_probe::odd_steps
+                 ));
+    tb_log::measure("epoch_wrap_vs_wraps", $sformatf("%0d", most_vs_wraps()));
+    tb_log::measure("epoch_wrap_g_wraps", $sformatf("%0d", most_g_wraps()));
+    tb_log::measure("epoch_wrap_fences", $sformatf("%0d", fences));
+    if (most_vs_wraps() < wraps_required)
+      tb_log::error($sformatf(
+                    "the vs epoch wrapped %0d times in %0d fences, %0d wanted",
+                    most_vs_wraps(),
+                    fences,
+                    wraps_required
+                    ));
+  endtask
+endclass
