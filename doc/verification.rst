@@ -48,19 +48,139 @@ bound of the interface specification.
        beyond the x4 range, A clear, D clear on a store, SUM, MXR and HLVX.
    * - merge
      - Misses with different access types to one page from several cores.
+   * - same_page
+     - Four to eight misses to one cold page on consecutive cycles from one
+       core, in eight contexts (nested, single-stage, superpage leaves over
+       smaller G leaves). A monitor on the L1-to-L2 lookup port counts exactly
+       one L2 lookup, the AXI slave counts the reads of the model's one cold
+       walk, and the same burst again is answered at L1-hit latency with no
+       lookup and no read.
+   * - asid_zero
+     - Two pairs of VS page tables under one VMID, every table with ASID 0 and
+       its own root, map the same addresses to different guest pages (a few
+       only in one table). Core pairs send one address in both tables in the
+       same cycle, cold and then warm with backpressure, so every slice
+       switches between the tables. The model gives each table's own answer.
+   * - epoch_wrap
+     - One VMID is fenced (hfence.vvma x0, x0 and, one in four,
+       hfence.gvma x0, vmid) each time one of its walks has refilled, while
+       every core keeps the L2 banks busy with lookups beyond its L1, cold
+       walks and lookups of the fenced VM. A monitor on the context-table
+       ports counts epoch steps. The test runs until the VMID's VS epoch has
+       wrapped four times, and every response and fence is answered within
+       the response bound.
    * - reset
-     - Reset asserted in mid-traffic, then a request offered in the first
-       cycle after reset ends.
+     - Reset asserted in mid-traffic, four times, then a request offered on
+       every core in the first cycle after reset ends. Ready must stay low in
+       that cycle, and the request must be answered.
+   * - reset_walks
+     - The same on a walk-heavy mix (cold pages only, memory latency 8 to 40
+       cycles), with reset asserted while at least eight reads are
+       outstanding, eight times.
    * - random
-     - 200,000 requests (20,000 on a second seed) over random tables with 5%
-       malformed PTEs and 1% AXI error responses.
+     - 200,000 requests (20,000 on a second seed) with 5% malformed PTEs and
+       1% AXI error responses, in the mix given below. The test prints the
+       measured outcome mix.
    * - l1_hit_rate
-     - Lookups per cycle at L1 hit on eight cores, also with V alternating.
+     - Lookups per cycle at L1 hit on eight cores, also with V alternating on
+       every request of all eight cores.
    * - l2_hit_latency
      - L1-miss, L2-hit latency for each page size, with all native sizes
        present at addresses whose naive bank bits collide.
    * - walk_reads
-     - Reads of a cold Sv48-over-Sv48x4 4K walk and of a warm walk.
+     - Reads of cold walks, counted by the model from the tables: Sv48 over
+       Sv48x4 4K (24), Sv39 over Sv39x4 4K, VS 2M over G 4K, VS 1G over G 2M,
+       VS 512G over G 1G, VS 4K over G 1G, VS 64K over G 64K, and single-stage
+       Sv48 4K and Sv39 2M. For every nested case but the 512G leaf, a warm
+       walk to another leaf of the same leaf table on the same guest page
+       makes exactly one read.
+
+Random traffic
+--------------
+
+The random test builds its own world through the model: the host in bare,
+Sv39 and Sv48, and eight VMs whose G stage is Sv39x4, Sv48x4 or bare, each
+with four VS tables (bare, Sv39, Sv48, Sv39), 40 mappings per space and 4
+target pages per mapping. After building, the model makes 5% of all table
+entries malformed (pointers and leaves of both stages), and 1% of entry
+addresses answer SLVERR or DECERR. The testbench records the leaf bits of
+every target before the corruption and picks the access fields against them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Choice
+     - Mix
+   * - Request kind
+     - 1% identity (1 in 10 with a high address bit), 3% unmapped or
+       non-canonical addresses in the core's current contexts, 96% target
+       pages.
+   * - Contexts
+     - Each core runs one guest and one host context at a time, and
+       neighbouring cores start on the same guest context. 75% of target
+       requests use the guest context (V=1). A core moves one of them to
+       another space on 1 request in 2,000, and 1% of target requests go to
+       a page of any space.
+   * - Page reuse
+     - Each core keeps 24 recent pages per context and picks one of them 85%
+       of the time, otherwise another target page of the same context.
+   * - Access fields
+     - 94% of target requests take an access type (load 55, store 30, fetch
+       15 by weight) that both leaves allow, with privilege, SUM, MXR and
+       vsstatus.MXR set to pass, and HLVX on 5% of permitted V=1 loads. The
+       other 6%, and targets whose leaves allow nothing, take random fields.
+   * - VS and single-stage leaves
+     - 4K 45%, 64K 15%, 2M 25%, 1G 10%, 512G 5% (Sv48 only). RWX with A and
+       D 70%, RW 10%, RX without D 8%, execute-only 5%, RW with D clear 4%,
+       read-only 3%. U on 40%, G on 5%, PBMT NC or IO on 20%.
+   * - G leaves
+     - 4K 40%, 64K 15%, 2M 25%, 1G 15%, 512G 5% (Sv48x4 only), the largest
+       that fits the guest-physical layout. RWXU with A and D 80%, R or RW
+       8%, RX 6%, execute-only 3%, RW with D clear 3%. PBMT as above.
+
+The intent is that most requests translate, so that fills, L2 hits, merges
+and refills are exercised as much as the fault paths. The faults that remain
+come mostly from the malformed entries and error responses on the walk
+paths, which every target shares with many others. A walk that meets an
+error response fills nothing, so its page is walked again on every request,
+and the share of reads answered with an error is higher than the share of
+entry addresses that answer with one.
+
+The test prints the measured mix. A response counts as answered at L1-hit
+latency when it became valid within 2 cycles of its request, not counting
+cycles in which the core held back an earlier response. Measured by
+``make test UNIT=dv/tb TEST=random`` on seed 1 (200,000 requests):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Requests
+     - Share
+   * - OK
+     - 128,699
+     - 64.3%
+   * - Page fault
+     - 28,536
+     - 14.3%
+   * - Guest-page fault (on a VS-stage entry read)
+     - 34,706 (22,006)
+     - 17.4% (11.0%)
+   * - Access fault
+     - 8,059
+     - 4.0%
+   * - Answered within 2 cycles
+     - 59,617
+     - 29.8%
+   * - Answered within 8 cycles
+     - 90,172
+     - 45.1%
+
+On that seed 329 of 6,687 table entries (4.9%) are malformed, and 4,139 of
+117,612 reads (3.5%) are answered with an error. Seed 5 (20,000 requests)
+translates 75.2%. Before this mix the test translated 69,703 of 200,000
+requests on seed 1.
 
 Unit testbenches
 ----------------
@@ -103,12 +223,16 @@ them, so a run that does not reach a point fails.
 * A walk poisoned at each step, a parked fence unblocked by a sweep, a
   512-fence burst (walk and ctx tests).
 * Reset in mid-traffic and a request in the first cycle after reset (reset
-  tests).
+  tests), and reset with at least eight reads outstanding (reset_walks).
+* Exactly one L2 lookup for a burst of misses to one page (same_page), a pair
+  of ASID 0 misses on two roots accepted in the same cycle (asid_zero), four
+  wraps of one VMID's VS epoch (epoch_wrap).
 
 Not yet run
 -----------
 
-Fence tests at the top level (the take-effect bound, fills racing each fence
+Fence tests at the top level other than the context-fence stream of
+epoch_wrap (the take-effect bound, address fences, fills racing each fence
 type, the design-review sweeps), the four-instance tree, coverage
 measurement, formal proofs, synthesis and layout have not been run. The known
 issues list in the README names each.

@@ -7,6 +7,9 @@ class tb_core_agent;
   int valid_percent;
   int ready_percent;
 
+  // cycles in which this core held back a valid response
+  longint port_stalls;
+
   // values driven this cycle
   logic req_valid;
   core_req_t req;
@@ -20,6 +23,7 @@ class tb_core_agent;
     req_valid = 1'b0;
     req = '0;
     resp_ready = 1'b0;
+    port_stalls = 0;
   endfunction
 
   function int in_flight();

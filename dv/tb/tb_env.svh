@@ -104,6 +104,7 @@ class tb_env;
       item.accept_cycle = cycle;
       item.version_low = sb.version_floor;
       item.stall_mark = stall_cycles;
+      item.port_stall_mark = agent.port_stalls;
       agent.outstanding[item.req.id] = item;
       agent.current = null;
       accepted++;
@@ -113,9 +114,13 @@ class tb_env;
     if (!vif.core_resp_valid[c]) return;
     resp = vif.core_resp[c];
     item = agent.outstanding[resp.id];
-    if (item != null && item.valid_cycle < 0) item.valid_cycle = cycle;
+    if (item != null && item.valid_cycle < 0) begin
+      item.valid_cycle = cycle;
+      item.port_stalls = agent.port_stalls - item.port_stall_mark;
+    end
     if (!agent.resp_ready) begin
       stall_cycles++;
+      agent.port_stalls++;
       return;
     end
     if (item == null) begin

@@ -118,6 +118,7 @@ package tb_pkg;
     input int maps_per_space,
     input int pages_per_map
   );
+  import "DPI-C" function int dkt_dpi_corrupt_tables(output int entries);
   import "DPI-C" function void dkt_dpi_random_request(
     input int core,
     output request_bits_t bits
@@ -161,6 +162,22 @@ package tb_pkg;
       end
       "reset": begin
         tb_reset_test test = new(env);
+        return test;
+      end
+      "reset_walks": begin
+        tb_reset_walks_test test = new(env);
+        return test;
+      end
+      "same_page": begin
+        tb_same_page_test test = new(env);
+        return test;
+      end
+      "asid_zero": begin
+        tb_asid_zero_test test = new(env);
+        return test;
+      end
+      "epoch_wrap": begin
+        tb_epoch_wrap_test test = new(env);
         return test;
       end
       "l1_hit_rate": begin

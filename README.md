@@ -76,6 +76,8 @@ instance, zero contention.
 | L1 miss, L2 hit, request to response (4K, 64K, 2M, 1G) | at most 8 cycles | 7, 7, 7, 7 | `l2_hit_latency` |
 | Reads of a cold Sv48-over-Sv48x4 4K walk | 24 | 24 | `walk_reads` |
 | Reads of a walk with the VS walk cache and G-TLB warm | 1 | 1 | `walk_reads` |
+| Reads of cold walks of other modes and leaf sizes | the model's count | equal in all 9 cases | `walk_reads` |
+| Reads of warm walks to 4K, 64K, 2M and 1G leaves | 1 | 1 in all 6 cases | `walk_reads` |
 
 Not measured yet: the two-cycle context-fence bound and the 64-cycle
 broadcast bound (no fence test at the top level), and timing at 2.6 ns
@@ -88,11 +90,12 @@ issues. They run in every `make test` and do not fail it.
 
 | Issue | Reason |
 |---|---|
-| `gpa` loses its bits above 49 | The walk result keeps 50 bits of guest-physical address, so a guest-page fault on a GPA beyond the Sv48x4 range reports a truncated `gpa`. Tests `corners`, `reset` and `random` of `dv/tb` fail on it and are listed in `dv/known_issues.txt`. |
 | Walker restart under stress | `dv/unit/walk` test `stress` on seed 6 sees a restarted walk read a VS entry where a G-stage read of the table address is due, then commit an L2 fill the reference does not expect. Listed in `dv/known_issues.txt`. |
 | Urgent scrub in the G-TLB | `dv/unit/wc` test `random` on seed 14 sees an urgent scrub set wait past the testbench bound while lookups keep the G-TLB busy. Listed in `dv/known_issues.txt`. |
 | Shootdown tree not built | A fence with the broadcast bit is applied in its own instance only. The shootdown links stay idle (no valid, no credit), and the four-instance testbench does not exist yet. |
-| Fences not tested at the top level | The fence unit, kills, probes and walker poison are in the RTL, but no top-level test issues a fence yet, so the two-cycle take-effect bound and the fill-versus-fence races are not measured. |
+| Fences barely tested at the top level | Only `epoch_wrap` issues fences at the top level (hfence.vvma x0, x0 and hfence.gvma x0, vmid, with no table change), so the two-cycle take-effect bound, address fences and the fill-versus-fence races are not measured. |
+| G-TLB assertion under hfence.gvma | `dv/tb` test `epoch_wrap` on seed 2, which mixes hfence.gvma x0, vmid into a stream of context fences on one VM, stops on the `FillHeld` assertion of dkt_gtlb. An assertion cannot be listed in `dv/known_issues.txt`, so `make test` fails on that line. Seed 1 runs hfence.vvma only and passes. |
+| Back-to-back misses to one page | `dv/tb` test `same_page`: the third of several misses to one page offered on consecutive cycles is taken 5 cycles late although miss slots are free. Lookups, reads and responses are correct. Listed in `dv/known_issues.txt`. |
 | Broadcast-ack and restart-limit rules not built | The rule that an instance acks a broadcast fence only after covered old responses are delivered, and the hold of covering fences after repeated walk restarts, are specified but not in the RTL. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends. A request offered then is accepted one cycle later. |
 | L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. No test reaches that case. |
