@@ -664,8 +664,9 @@ class tb_same_page_test extends tb_case_list;
 
   function void burst(int index, int core, int count, string what, ref tb_item items[$]);
     for (int k = 0; k < count; k++) begin
-      core_req_t req = request(page_space[index], page_va[index] + longint'((k * 328 + 8) % 4096),
-                               access_e'(k % 3));
+      core_req_t req = request(
+          page_space[index], page_va[index] + longint'((k * 328 + 8) % 4096), access_e'(k % 3)
+      );
       tb_item item = send(core, req, $sformatf("%s %s request %0d", page_name[index], what, k));
       item.expect_status(RESP_OK);
       items.push_back(item);
@@ -686,12 +687,13 @@ class tb_same_page_test extends tb_case_list;
       int refs;
       tb_item warm;
 
-      warm = send(core, request(page_space[i], page_bad_va[i], ACC_LOAD), {page_name[i], " context"});
-      warm.expect_status(page_name[i].substr(0, 3) == "bare" ? RESP_GUEST_PAGE_FAULT :
-                             RESP_PAGE_FAULT);
+      warm =
+          send(core, request(page_space[i], page_bad_va[i], ACC_LOAD), {page_name[i], " context"});
+      warm.expect_status(page_name[i].substr(0, 3
+                         ) == "bare" ? RESP_GUEST_PAGE_FAULT : RESP_PAGE_FAULT);
       drain({page_name[i], " context"});
       lookups = tb_probe::l2_lookups[core];
-      reads = env.axi.reads;
+      reads   = env.axi.reads;
 
       burst(i, core, count, "miss", misses);
       drain(page_name[i]);
@@ -780,7 +782,7 @@ class tb_asid_zero_test extends tb_case_list;
 
     for (int p = 0; p < PAIRS; p++)
     for (int n = 0; n < PAGES; n++) begin
-      int size = sizes[n % 3];
+      int size = sizes[n%3];
       longint unsigned bytes = size == PAGE_4K ? 64'h1000 : (size == PAGE_64K ? 64'h1_0000 : 64'h20_0000);
       longint unsigned va = dkt_dpi_map_random(tables[p][0], size, VS_RWX);
       longint unsigned gpa = (rng.next() % (64'h1 << 49)) & ~(bytes - 1);
@@ -802,12 +804,13 @@ class tb_asid_zero_test extends tb_case_list;
   virtual function void check_setup();
     foreach (page_va[p])
     if (page_va[p].size() < PAGES - 4)
-      tb_log::error($sformatf("test setup: only %0d pages of pair %0d mapped", page_va[p].size(), p));
+      tb_log::error($sformatf("test setup: only %0d pages of pair %0d mapped", page_va[p].size(), p
+                    ));
   endfunction
 
   // one pair of requests per core pair, offered in the same cycle
   task round(bit drained);
-    tb_item first[$];
+    tb_item first [$];
     tb_item second[$];
     for (int c = 0; c < NUM_CORES; c += 2) begin
       int p = rng.below(PAIRS);
@@ -815,15 +818,26 @@ class tb_asid_zero_test extends tb_case_list;
       bit swap = rng.percent(50);
       longint unsigned va = page_va[p][n] + longint'(rng.below(512) * 8);
       access_e access = access_e'(rng.below(3));
-      first.push_back(send(c, request(tables[p][swap], va, access), $sformatf(
-                      "pair %0d table %0d page %0d", p, swap, n)));
-      second.push_back(send(c + 1, request(tables[p][!swap], va, access), $sformatf(
-                       "pair %0d table %0d page %0d", p, !swap, n)));
+      first.push_back(send(
+                      c,
+                      request(
+                          tables[p][swap], va, access
+                      ),
+                      $sformatf(
+                          "pair %0d table %0d page %0d", p, swap, n)
+                      ));
+      second.push_back(send(
+                       c + 1,
+                       request(
+                           tables[p][!swap], va, access
+                       ),
+                       $sformatf(
+                           "pair %0d table %0d page %0d", p, !swap, n)
+                       ));
     end
     if (!drained) return;
     drain("asid 0 round");
-    foreach (first[i])
-    if (first[i].accept_cycle == second[i].accept_cycle) simultaneous++;
+    foreach (first[i]) if (first[i].accept_cycle == second[i].accept_cycle) simultaneous++;
   endtask
 
   virtual task body();
@@ -839,8 +853,8 @@ class tb_asid_zero_test extends tb_case_list;
     for (int r = 0; r < 400; r++) round(1'b0);
     drain("asid 0 traffic");
 
-    tb_log::info($sformatf("%0d pairs of requests on one va accepted in the same cycle",
-                           simultaneous));
+    tb_log::info($sformatf(
+                 "%0d pairs of requests on one va accepted in the same cycle", simultaneous));
     if (simultaneous == 0) tb_log::error("no pair of requests was accepted in the same cycle");
   endtask
 endclass
@@ -950,16 +964,25 @@ class tb_epoch_wrap_test extends tb_case_list;
         if ((last_fence == null || last_fence.answered) && since_fence != null &&
             since_fence.answered && since_fence.resp.status == RESP_OK) begin
           bit g_stage = rng.percent(gvma_percent);
-          last_fence = send(NUM_CORES - 1, fence(g_stage), $sformatf("fence %0d", fences));
+          last_fence  = send(NUM_CORES - 1, fence(g_stage), $sformatf("fence %0d", fences));
           since_fence = null;
           fences++;
           if (g_stage) gvma_fences++;
           if (fences % 256 == 0)
-            tb_log::info($sformatf("%0d fences, vs epoch wrapped %0d times, g epoch %0d times",
-                                   fences, most_vs_wraps(), most_g_wraps()));
+            tb_log::info($sformatf(
+                         "%0d fences, vs epoch wrapped %0d times, g epoch %0d times",
+                         fences,
+                         most_vs_wraps(),
+                         most_g_wraps()
+                         ));
         end else begin
-          tb_item item = send(NUM_CORES - 1, request(
-              fenced_space, fenced_va[rng.below(FENCED_PAGES)], ACC_LOAD), "fenced vm lookup");
+          tb_item item = send(
+              NUM_CORES - 1,
+              request(
+                  fenced_space, fenced_va[rng.below(FENCED_PAGES)], ACC_LOAD
+              ),
+              "fenced vm lookup"
+          );
           if (since_fence == null && (last_fence == null || last_fence.answered))
             since_fence = item;
         end

@@ -2,12 +2,12 @@
 module tb_epoch_monitor
   import dkt_pkg::*;
 (
-  input logic       clk,
-  input logic       rst_n,
+  input logic                                 clk,
+  input logic                                 rst_n,
   input logic [VMID_ENTRIES-1:0][EPOCH_W-1:0] vs_epoch,
   input logic [VMID_ENTRIES-1:0][EPOCH_W-1:0] g_epoch,
-  input logic       fence_status_valid,
-  input logic       fence_blocked
+  input logic                                 fence_status_valid,
+  input logic                                 fence_blocked
 );
   logic [VMID_ENTRIES-1:0][EPOCH_W-1:0] last_vs;
   logic [VMID_ENTRIES-1:0][EPOCH_W-1:0] last_g;
@@ -17,7 +17,7 @@ module tb_epoch_monitor
     if (!rst_n) begin
       primed <= 1'b0;
     end else begin
-      primed <= 1'b1;
+      primed  <= 1'b1;
       last_vs <= vs_epoch;
       last_g  <= g_epoch;
       if (fence_status_valid && fence_blocked) tb_pkg::tb_probe::fence_blocked();
@@ -25,8 +25,7 @@ module tb_epoch_monitor
         for (int v = 0; v < VMID_ENTRIES; v++) begin
           if (vs_epoch[v] != last_vs[v])
             tb_pkg::tb_probe::epoch_step(v, 1'b0, last_vs[v], vs_epoch[v]);
-          if (g_epoch[v] != last_g[v])
-            tb_pkg::tb_probe::epoch_step(v, 1'b1, last_g[v], g_epoch[v]);
+          if (g_epoch[v] != last_g[v]) tb_pkg::tb_probe::epoch_step(v, 1'b1, last_g[v], g_epoch[v]);
         end
     end
 endmodule

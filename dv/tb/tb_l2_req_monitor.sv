@@ -2,8 +2,8 @@
 module tb_l2_req_monitor
   import dkt_pkg::*;
 (
-  input logic                     clk,
-  input logic                     rst_n,
+  input logic                    clk,
+  input logic                    rst_n,
   input logic    [NUM_CORES-1:0] valid,
   input logic    [NUM_CORES-1:0] ready,
   input l2_req_t [NUM_CORES-1:0] req

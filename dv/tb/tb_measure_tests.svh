@@ -177,7 +177,7 @@ class tb_walk_reads_test extends tb_case_list;
       w.cold_va = nested(g_mode, vs_mode, vs_size, g_size, vs, g);
     end
     check_address(w.cold_va, name);
-    w.space = vs;
+    w.space   = vs;
     w.warm_va = NO_ADDRESS;
     if (warm && w.cold_va != NO_ADDRESS) begin
       gpa = final_gpa(vs, w.cold_va) & ~((64'h1 << span) - 1);
@@ -212,8 +212,8 @@ class tb_walk_reads_test extends tb_case_list;
     foreach (per_id[i])
       if (env.axi.id_reads[i] - per_id[i] > most) most = env.axi.id_reads[i] - per_id[i];
     tb_log::measure(name, $sformatf("%0d", count));
-    tb_log::info($sformatf("%s: %0d reads, %0d on one walker id, %0d expected", name, count, most,
-                           required));
+    tb_log::info($sformatf(
+                 "%s: %0d reads, %0d on one walker id, %0d expected", name, count, most, required));
     if (count != required)
       tb_log::error($sformatf("%s made %0d memory reads, %0d required", name, count, required));
     if (most != longint'(count))
@@ -231,16 +231,23 @@ class tb_walk_reads_test extends tb_case_list;
       // the model counts the cold walk from the tables
       void'(model_response(req, dkt_dpi_version(), refs));
       if (walks[i].name == "sv48_sv48x4_4k" && refs != 24)
-        tb_log::error($sformatf("the model counts %0d reads for a cold sv48 over sv48x4 4K walk",
-                                refs));
+        tb_log::error($sformatf(
+                      "the model counts %0d reads for a cold sv48 over sv48x4 4K walk", refs));
       item = send(0, req, {walks[i].name, " cold walk"});
       item.expect_status(RESP_OK);
       count_walk(item, $sformatf("cold_walk_reads_%s", walks[i].name), refs);
       if (!walks[i].warm || walks[i].warm_va == NO_ADDRESS) continue;
 
       env.wait_cycles(20);
-      item = send(0, request(walks[i].space, walks[i].warm_va + 64'h20, ACC_LOAD),
-                  {walks[i].name, " warm walk"});
+      item = send(
+          0,
+          request(
+              walks[i].space, walks[i].warm_va + 64'h20, ACC_LOAD
+          ),
+          {
+            walks[i].name, " warm walk"
+          }
+      );
       item.expect_status(RESP_OK);
       count_walk(item, $sformatf("warm_walk_reads_%s", walks[i].name), 1);
     end

@@ -6,7 +6,7 @@ class tb_random_test extends tb_test;
     bit virt;
     bit vs_bare;
     bit [4:0] vs_bits;  // r w x u d
-    bit [3:0] g_bits;   // r w x d
+    bit [3:0] g_bits;  // r w x d
   } target_t;
 
   typedef struct {
@@ -129,7 +129,8 @@ class tb_random_test extends tb_test;
     longint unsigned attr;
     int pick = rng.below(100);
     if (pick < 80) attr = G_RWX;
-    else if (pick < 88) attr = PTE_READ | PTE_USER | PTE_ACCESSED | PTE_DIRTY | (rng.percent(50) ? PTE_WRITE : 0);
+    else if (pick < 88)
+      attr = PTE_READ | PTE_USER | PTE_ACCESSED | PTE_DIRTY | (rng.percent(50) ? PTE_WRITE : 0);
     else if (pick < 94) attr = PTE_READ | PTE_EXEC | PTE_USER | PTE_ACCESSED;
     else if (pick < 97) attr = PTE_EXEC | PTE_USER | PTE_ACCESSED;
     else attr = PTE_READ | PTE_WRITE | PTE_USER | PTE_ACCESSED;
@@ -142,7 +143,9 @@ class tb_random_test extends tb_test;
 
   function longint unsigned page_in(longint unsigned base, int size);
     longint unsigned pages = size == PAGE_4K ? 1 : 64'h1 << (size == PAGE_64K ? 4 : 9 * (size - 1));
-    longint unsigned offset = rng.percent(25) ? rng.next() % pages : rng.next() % (pages < 4 ? pages : 4);
+    longint unsigned offset = rng.percent(
+        25
+    ) ? rng.next() % pages : rng.next() % (pages < 4 ? pages : 4);
     return base + (offset << 12);
   endfunction
 
@@ -197,12 +200,12 @@ class tb_random_test extends tb_test;
     end
     // every vm has four vs tables over one g stage
     for (int v = 0; v < vms; v++) begin
-      int g_mode = modes[(v + 1) % 3];
+      int g_mode = modes[(v+1)%3];
       g = dkt_dpi_space(SPACE_G, g_mode, -1, g_mode == 0 ? 0 : next_vmid);
       if (g_mode != 0) next_vmid++;
       for (int k = 0; k < 4; k++) begin
         space_info_t info;
-        int vs_mode = modes[k < 3 ? k : 1];
+        int vs_mode = modes[k<3?k : 1];
         if (g_mode == 0 && vs_mode == 0 && v >= 3) continue;
         info.space = dkt_dpi_space(SPACE_VS, vs_mode, g, vs_mode == 0 ? 0 : next_asid);
         if (vs_mode != 0) next_asid++;
@@ -256,9 +259,9 @@ class tb_random_test extends tb_test;
     bit g_d = t.g_bits[0];
     int pick;
 
-    allowed[ACC_LOAD] = (vs_r || vs_x) && (g_r || g_x);
+    allowed[ACC_LOAD]  = (vs_r || vs_x) && (g_r || g_x);
     allowed[ACC_STORE] = vs_w && vs_d && g_w && g_d;
-    allowed[ACC_EXEC] = vs_x && g_x;
+    allowed[ACC_EXEC]  = vs_x && g_x;
     if (allowed == 0) return 1'b0;
 
     do begin
@@ -302,8 +305,8 @@ class tb_random_test extends tb_test;
       else host_spaces.push_back(space);
     end
     foreach (current[c]) begin
-      current[c][1] = guest_spaces[(c / 2) % guest_spaces.size()];
-      current[c][0] = host_spaces[c % host_spaces.size()];
+      current[c][1] = guest_spaces[(c/2)%guest_spaces.size()];
+      current[c][0] = host_spaces[c%host_spaces.size()];
     end
   endfunction
 
@@ -315,7 +318,7 @@ class tb_random_test extends tb_test;
     virt = rng.percent(guest_percent) || host_spaces.size() == 0 ? 1 : 0;
     if (rng.below(switch_interval) == 0) begin
       current[core][virt] = virt != 0 ? guest_spaces[rng.below(guest_spaces.size())] :
-                                   host_spaces[rng.below(host_spaces.size())];
+          host_spaces[rng.below(host_spaces.size())];
       hot[core][virt].delete();
       switches++;
     end
@@ -338,7 +341,7 @@ class tb_random_test extends tb_test;
       free_access(req);
       identity_sent++;
     end else if (pick < identity_percent + unmapped_percent) begin
-      int space = current[core][rng.percent(guest_percent) ? 1 : 0];
+      int space = current[core][rng.percent(guest_percent)?1 : 0];
       target_t t = targets[by_space[space][rng.below(by_space[space].size())]];
       longint unsigned va = t.va ^ (64'h1 << rng.range(12, 47));
       if (rng.percent(20)) va = rng.next() >> rng.below(24);
@@ -404,7 +407,8 @@ class tb_random_test extends tb_test;
   endtask
 
   function string share(longint count, longint total);
-    return $sformatf("%0d (%0.1f%%)", count, total == 0 ? 0.0 : 100.0 * real'(count) / real'(total));
+    return
+        $sformatf("%0d (%0.1f%%)", count, total == 0 ? 0.0 : 100.0 * real'(count) / real'(total));
   endfunction
 
   function void report_mix();
@@ -417,8 +421,13 @@ class tb_random_test extends tb_test;
                  unmapped_sent,
                  free_sent
                  ));
-    tb_log::info($sformatf("tables: %0d of %0d entries malformed, %0d targets, %0d context switches",
-                           corrupted, entries, targets.size(), switches));
+    tb_log::info($sformatf(
+                 "tables: %0d of %0d entries malformed, %0d targets, %0d context switches",
+                 corrupted,
+                 entries,
+                 targets.size(),
+                 switches
+                 ));
     tb_log::measure({label, "_ok"}, share(outcome[RESP_OK], total));
     tb_log::measure({label, "_page_fault"}, share(outcome[RESP_PAGE_FAULT], total));
     tb_log::measure({label, "_guest_page_fault"}, share(outcome[RESP_GUEST_PAGE_FAULT], total));
@@ -541,7 +550,8 @@ class tb_reset_walks_test extends tb_reset_test;
 
   virtual task body();
     super.body();
-    tb_log::info($sformatf("%0d reads outstanding when reset was asserted, over %0d resets", walks_cut,
-                           rounds));
+    tb_log::info($sformatf(
+                 "%0d reads outstanding when reset was asserted, over %0d resets", walks_cut, rounds
+                 ));
   endtask
 endclass
