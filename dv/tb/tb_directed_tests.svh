@@ -626,7 +626,7 @@ class tb_same_page_test extends tb_case_list;
     super.new(test_env);
   endfunction
 
-  // bad_va fails the address check before any lookup, so it makes the context current without a walk
+  // bad_va walks into an empty root entry, so it makes the context current and fills nothing
   function void add_page(int space, longint unsigned va, longint unsigned bad_va, string name);
     check_address(va, name);
     page_space.push_back(space);
@@ -642,24 +642,24 @@ class tb_same_page_test extends tb_case_list;
     int host;
     longint unsigned va;
     va = nested(9, 9, PAGE_4K, PAGE_4K, vs, g);
-    add_page(vs, va, va ^ (64'h1 << 50), "sv48 over sv48x4 4K");
+    add_page(vs, va, va ^ (64'h1 << 46), "sv48 over sv48x4 4K");
     va = nested(8, 8, PAGE_4K, PAGE_4K, vs, g);
-    add_page(vs, va, va ^ (64'h1 << 45), "sv39 over sv39x4 4K");
+    add_page(vs, va, va ^ (64'h1 << 37), "sv39 over sv39x4 4K");
     va = nested(9, 8, PAGE_2M, PAGE_4K, vs, g);
     if (va != NO_ADDRESS) void'(dkt_dpi_cover(vs, va + 64'h3000, PAGE_4K, G_RWX));
-    add_page(vs, va + 64'h3000, va ^ (64'h1 << 45), "sv39 2M over sv48x4 4K");
+    add_page(vs, va + 64'h3000, va ^ (64'h1 << 37), "sv39 2M over sv48x4 4K");
     va = nested(8, 9, PAGE_4K, PAGE_2M, vs, g);
-    add_page(vs, va, va ^ (64'h1 << 50), "sv48 4K over sv39x4 2M");
+    add_page(vs, va, va ^ (64'h1 << 46), "sv48 4K over sv39x4 2M");
     va = nested(9, 0, PAGE_4K, PAGE_4K, vs, g);
-    add_page(vs, va, va | (64'h1 << 50), "bare over sv48x4 4K");
+    add_page(vs, va, va ^ (64'h1 << 45), "bare over sv48x4 4K");
     host = host_space(9);
     va   = dkt_dpi_map_random(host, PAGE_4K, VS_RWX);
-    add_page(host, va, va ^ (64'h1 << 50), "host sv48 4K");
+    add_page(host, va, va ^ (64'h1 << 46), "host sv48 4K");
     host = host_space(8);
     va   = dkt_dpi_map_random(host, PAGE_64K, VS_RWX);
-    add_page(host, va + 64'h5000, va ^ (64'h1 << 45), "host sv39 64K");
+    add_page(host, va + 64'h5000, va ^ (64'h1 << 37), "host sv39 64K");
     va = nested(9, 9, PAGE_4K, PAGE_4K, vs, g);
-    add_page(vs, va, va ^ (64'h1 << 50), "sv48 over sv48x4 4K, eight requests");
+    add_page(vs, va, va ^ (64'h1 << 46), "sv48 over sv48x4 4K, eight requests");
   endfunction
 
   function void burst(int index, int core, int count, string what, ref tb_item items[$]);
