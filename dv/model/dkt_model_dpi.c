@@ -233,6 +233,8 @@ int dkt_dpi_target_count(void) { return dkt_model_target_count(); }
 
 long long dkt_dpi_random_attr(int kind) { return (long long)dkt_model_random_attr(kind); }
 
+int dkt_dpi_corrupt_tables(int *entries) { return dkt_model_corrupt_tables(entries); }
+
 #ifdef __cplusplus
 }
 #endif
