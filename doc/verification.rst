@@ -122,7 +122,8 @@ that started before the fence is found whether or not the tables changed.
    * - fence_random
      - Random traffic as in random with fences of every form and broadcast
        bit on every core, and a leaf change (VS, host or G) every 40 requests,
-       each followed by a fence that covers it before the next change.
+       each followed by a fence that covers it before the next change. 20,000
+       requests on two seeds and 100,000 on a third.
 
 Unit testbenches
 ----------------
