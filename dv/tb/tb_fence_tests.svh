@@ -139,7 +139,7 @@ class tb_fence_take_effect_test extends tb_fence_base;
 
   // a fresh page for each form, so every change is visible through full permissions at the other stage
   virtual function void build();
-    vs = guest_space(9, 9, PAGE_4K, g);
+    vs   = guest_space(9, 9, PAGE_4K, g);
     host = host_space(9);
     // the last forms use pages in the upper half of the address space
     foreach (va[i]) begin
@@ -190,8 +190,8 @@ class tb_fence_take_effect_test extends tb_fence_base;
     start = env.cycle + 6;
     fence_item = send_at(0, fence_req, name, start);
     for (int c = 1; c < NUM_CORES; c++)
-    for (int i = 0; i < LOOKUPS; i++)
-    lookups.push_back(send_at(c, lookup, $sformatf("%s lookup %0d", name, i), start - 3));
+      for (int i = 0; i < LOOKUPS; i++)
+        lookups.push_back(send_at(c, lookup, $sformatf("%s lookup %0d", name, i), start - 3));
     drain(name);
 
     figure = take_effect(fence_item, lookups, version, last_old, seen_t1, seen_t2);
@@ -207,18 +207,19 @@ class tb_fence_take_effect_test extends tb_fence_base;
                  seen_t2
                  ));
     if (!seen_t1 || !seen_t2)
-      tb_log::error($sformatf("%s: no lookup handshaken at t+1 or t+2, take-effect not measured",
-                              name));
+      tb_log::error($sformatf(
+                    "%s: no lookup handshaken at t+1 or t+2, take-effect not measured", name));
     if (last_old < -3)
-      tb_log::error($sformatf("%s: no lookup before the fence saw the old tables, not measured",
-                              name));
+      tb_log::error($sformatf(
+                    "%s: no lookup before the fence saw the old tables, not measured", name));
     if (context_form(fence_req) && figure > 2)
-      tb_log::error($sformatf("%s took effect %0d cycles after its handshake, at most 2 allowed",
-                              name, figure));
+      tb_log::error($sformatf(
+                    "%s took effect %0d cycles after its handshake, at most 2 allowed", name, figure
+                    ));
     foreach (lookups[i])
-    if (is_old(lookups[i], version) && lookups[i].accept_cycle > fence_item.answer_cycle)
-      tb_log::error($sformatf("%s: lookup accepted after the fence was answered saw old tables",
-                              name));
+      if (is_old(lookups[i], version) && lookups[i].accept_cycle > fence_item.answer_cycle)
+        tb_log::error($sformatf(
+                      "%s: lookup accepted after the fence was answered saw old tables", name));
   endtask
 
   virtual task body();
@@ -301,11 +302,12 @@ class tb_fence_sweep_test extends tb_fence_base;
     tb_item first;
     tb_item fence_item;
     tb_item next;
-    longint unsigned page = l2_hit ? fresh[fresh_used % FRESH] : va;
+    longint unsigned page = l2_hit ? fresh[fresh_used%FRESH] : va;
     longint unsigned leaf = leaf_addr(vs, page);
     core_req_t fence_req = form(form_index, page);
     string name = $sformatf(
-        "%s %s offset %0d", l2_hit ? "l2 hit" : "walk", fence_name(fence_req), offset);
+        "%s %s offset %0d", l2_hit ? "l2 hit" : "walk", fence_name(fence_req), offset
+    );
     longint start;
     int version;
     bit refreshed;
@@ -326,21 +328,21 @@ class tb_fence_sweep_test extends tb_fence_base;
 
     clear_reads();
     version = fenced ? flip(leaf, PTE_WRITE) : dkt_dpi_version();
-    start = env.cycle + 4;
-    first = send_at(1, request(vs, page + 64'h80, ACC_LOAD), {name, " first"}, start);
+    start   = env.cycle + 4;
+    first   = send_at(1, request(vs, page + 64'h80, ACC_LOAD), {name, " first"}, start);
     if (fenced) fence_item = send_at(3, fence_req, name, start + longint'(offset));
     drain(name);
     data_offset = env.data_cycle.size() > 0 ? env.data_cycle[$] - first.accept_cycle : -1;
     if (l2_hit && data_offset >= 0)
-      tb_log::error($sformatf("%s: the first access read memory, so the page was not in the l2",
-                              name));
+      tb_log::error($sformatf(
+                    "%s: the first access read memory, so the page was not in the l2", name));
     if (!fenced) return;
 
     // a walk that read the leaf two or more cycles after the fence may fill
     refreshed = 1'b0;
     foreach (env.read_addr[i])
-    if (env.read_addr[i] == leaf && env.read_cycle[i] >= fence_item.accept_cycle + 2)
-      refreshed = 1'b1;
+      if (env.read_addr[i] == leaf && env.read_cycle[i] >= fence_item.accept_cycle + 2)
+        refreshed = 1'b1;
     clear_reads();
     next = send(1, request(vs, page + 64'h100, ACC_LOAD), {name, " next"});
     drain({name, " next"});
@@ -358,17 +360,15 @@ class tb_fence_sweep_test extends tb_fence_base;
 
     // l2 hit answered in cycle 7, walk timed by an unfenced pass
     for (int offset = -1; offset <= SPAN; offset++)
-    for (int f = 0; f < 2; f++) pass(1, f, offset, 1, data_offset);
+      for (int f = 0; f < 2; f++) pass(1, f, offset, 1, data_offset);
 
     pass(0, 0, 0, 0, data_offset);
     response = data_offset;
-    tb_log::info($sformatf("walk: last read data %0d cycles after the request handshake",
-                           data_offset));
+    tb_log::info($sformatf(
+                 "walk: last read data %0d cycles after the request handshake", data_offset));
     if (data_offset < 0) tb_log::error("walk pass read nothing from memory");
-    for (
-        int offset = int'(response) - SPAN / 2; offset <= int'(response) + SPAN / 2; offset++
-    )
-    for (int f = 0; f < 2; f++) pass(0, f, offset, 1, data_offset);
+    for (int offset = int'(response) - SPAN / 2; offset <= int'(response) + SPAN / 2; offset++)
+      for (int f = 0; f < 2; f++) pass(0, f, offset, 1, data_offset);
     tb_log::measure("fence_sweep_passes", $sformatf("%0d", sweeps));
   endtask
 endclass
@@ -396,7 +396,7 @@ class tb_fence_burst_test extends tb_fence_base;
   function new(tb_env test_env);
     super.new(test_env);
     traffic_on = 1'b0;
-    measured = 0;
+    measured   = 0;
   endfunction
 
   function longint unsigned page(int vs);
@@ -422,8 +422,13 @@ class tb_fence_burst_test extends tb_fence_base;
       foreach (env.cores[c])
       if ((c % 4 == 0 || c % 4 == 3) && env.cores[c].queue.size() == 0 &&
           env.cores[c].in_flight() < 4)
-        void'(send(c, request(traffic_vs, traffic_page[rng.below(TRAFFIC_PAGES)] + 64'h8, ACC_LOAD
-                   ), "traffic"));
+        void'(send(
+            c,
+            request(
+                traffic_vs, traffic_page[rng.below(TRAFFIC_PAGES)] + 64'h8, ACC_LOAD
+            ),
+            "traffic"
+        ));
       @(posedge env.vif.clk);
     end
   endtask
@@ -450,9 +455,9 @@ class tb_fence_burst_test extends tb_fence_base;
     start = env.cycle + 3;
     fence_item = send_at(fence_core, fence_req, fence_name(fence_req), start);
     for (int i = 0; i < 6; i++)
-    lookups.push_back(send_at(lookup_core, lookup, "burst lookup", start - 2));
+      lookups.push_back(send_at(lookup_core, lookup, "burst lookup", start - 2));
     for (int i = 0; i < 6; i++)
-    lookups.push_back(send_at(lookup_core + 1, lookup, "burst lookup", start - 2));
+      lookups.push_back(send_at(lookup_core + 1, lookup, "burst lookup", start - 2));
     wait_answered(fence_item);
     foreach (lookups[i]) wait_answered(lookups[i]);
     figure   = take_effect(fence_item, lookups, version, last_old, seen_t1, seen_t2);
@@ -476,8 +481,8 @@ class tb_fence_burst_test extends tb_fence_base;
     env.axi.latency_max = 6;
 
     // warm every page, so the traffic hits in the l2
-    foreach (traffic_page[i]) void'(send(i % NUM_CORES, request(traffic_vs, traffic_page[i],
-                                                                ACC_LOAD), "warm traffic"));
+    foreach (traffic_page[i])
+      void'(send(i % NUM_CORES, request(traffic_vs, traffic_page[i], ACC_LOAD), "warm traffic"));
     void'(send(1, request(burst_vs, target, ACC_LOAD), "warm target"));
     void'(send(4, request(other_vs, other_target, ACC_LOAD), "warm other"));
     drain("warm-up");
@@ -492,18 +497,18 @@ class tb_fence_burst_test extends tb_fence_base;
       tb_item fill;
 
       // a fill with the current epoch, so every fence has to advance it
-      fill = send(0, request(burst_vs, fill_page[i % 8] + 64'h10, ACC_LOAD), "fill");
+      fill = send(0, request(burst_vs, fill_page[i%8] + 64'h10, ACC_LOAD), "fill");
       wait_answered(fill);
 
-      measure_one(0, fence(burst_vs, OP_HFENCE_GVMA, 0, gpa >> 2, 0), burst_vs, target,
-                  target_leaf, 1, figure, response);
+      measure_one(0, fence(burst_vs, OP_HFENCE_GVMA, 0, gpa >> 2, 0), burst_vs, target, target_leaf,
+                  1, figure, response);
       if (figure > worst) worst = figure;
       if (figure > 2) late++;
       if (response > slowest) slowest = response;
 
       if (i % OTHER_EVERY == OTHER_EVERY - 1) begin
-        measure_one(4, fence(other_vs, OP_HFENCE_GVMA, 1, 0, 0), other_vs, other_target,
-                    other_leaf, 5, figure, response);
+        measure_one(4, fence(other_vs, OP_HFENCE_GVMA, 1, 0, 0), other_vs, other_target, other_leaf,
+                    5, figure, response);
         if (figure > worst_other) worst_other = figure;
         if (figure > 2) late++;
         if (response > slowest_other) slowest_other = response;
@@ -579,8 +584,8 @@ class tb_fence_all_cores_test extends tb_fence_base;
         version[c] = flip(leaf_addr(vs[c], va[c]), PTE_WRITE);
         fence_item[c] = send_at(c, req, fence_name(req), start);
         for (int i = 0; i < 4; i++)
-        lookups[c].push_back(send_at(c, request(vs[c], va[c] + 64'h8 * i, ACC_LOAD), "lookup",
-                                     start));
+        lookups[c].push_back(send_at(c, request(vs[c], va[c] + 64'h8 * i, ACC_LOAD), "lookup", start
+                             ));
       end
       drain($sformatf("round %0d", round));
 
@@ -603,8 +608,8 @@ class tb_fence_all_cores_test extends tb_fence_base;
                         ));
       end
       if (int'(last - first) > spread) spread = int'(last - first);
-      tb_log::info($sformatf("round %0d: fence handshakes from cycle %0d to %0d", round, first,
-                             last));
+      tb_log::info($sformatf("round %0d: fence handshakes from cycle %0d to %0d", round, first, last
+                   ));
     end
     tb_log::measure("fence_all_cores_take_effect_max", $sformatf("%0d", worst));
     tb_log::measure("fence_all_cores_handshake_spread", $sformatf("%0d", spread));
@@ -661,7 +666,8 @@ class tb_fence_split_test extends tb_fence_base;
     longint unsigned leaf_pte = leaf_addr(vs, base[leaf]);
     longint unsigned fenced = at_base ? base[leaf] : filled[leaf][3] + 64'h10;
     string name = $sformatf(
-        "vs %s leaf, fence at %s", leaf != 0 ? "1G" : "2M", at_base ? "the base" : "an inner page");
+        "vs %s leaf, fence at %s", leaf != 0 ? "1G" : "2M", at_base ? "the base" : "an inner page"
+    );
     core_req_t req = fence(vs, OP_HFENCE_VVMA, 0, fenced, at_base);
     int version;
     int reads;
@@ -676,8 +682,7 @@ class tb_fence_split_test extends tb_fence_base;
     clear_reads();
     walker = send(7, request(vs, cold[leaf][index] + 64'h40, ACC_LOAD), "mid-walk");
     wait_accepted(walker);
-    while (env.read_addr.size() == 0 && !walker.answered && !env.hung)
-      @(posedge env.vif.clk);
+    while (env.read_addr.size() == 0 && !walker.answered && !env.hung) @(posedge env.vif.clk);
     reads = env.read_addr.size();
     version = flip(leaf_pte, PTE_WRITE);
     fence_item = send(0, req, {name, " ", fence_name(req)});
@@ -705,7 +710,8 @@ class tb_fence_split_test extends tb_fence_base;
       item = send(after_core[i], after[i], "after");
       drain({name, " after"});
       if (is_old(item, version))
-        tb_log::error($sformatf("%s: page %h saw the old leaf after the fence", name, item.req.rs1));
+        tb_log::error($sformatf("%s: page %h saw the old leaf after the fence", name, item.req.rs1
+                      ));
       // the walker's restarted walk may fill its page again
       if (i + 1 < after.size())
         require_walk(item, leaf_pte, $sformatf("%s page %h", name, item.req.rs1));
@@ -716,10 +722,10 @@ class tb_fence_split_test extends tb_fence_base;
     quiet_memory(8);
     env.log_reads = 1'b1;
     foreach (base[leaf])
-    for (int r = 0; r < ROUNDS; r++) begin
-      round(leaf, 2 * r, 1'b1);
-      round(leaf, 2 * r + 1, 1'b0);
-    end
+      for (int r = 0; r < ROUNDS; r++) begin
+        round(leaf, 2 * r, 1'b1);
+        round(leaf, 2 * r + 1, 1'b0);
+      end
   endtask
 endclass
 
@@ -812,8 +818,8 @@ class tb_fence_poison_test extends tb_fence_base;
       final_item = send(1, request(vs, va[k] + 64'h20, ACC_LOAD), {name, " after"});
       drain(name);
       if (final_item.seen_version != dkt_dpi_version())
-        tb_log::error($sformatf("%s: the access after both fences did not see the new tables",
-                                name));
+        tb_log::error($sformatf("%s: the access after both fences did not see the new tables", name
+                      ));
     end
     tb_log::measure("fence_poison_steps", $sformatf("%0d", poisoned));
   endtask
@@ -893,8 +899,8 @@ class tb_fence_corners_test extends tb_fence_base;
       version = flip(g_leaf, PTE_WRITE);
       start = env.cycle + 4;
       store = send_at(1, request(vs, forced_va + 64'h10, ACC_STORE), {name, " store"}, start);
-      fence_item = send_at(2, fence(vs, OP_HFENCE_GVMA, 0, gpa >> 2, 0), name,
-                           start + longint'(offset));
+      fence_item =
+          send_at(2, fence(vs, OP_HFENCE_GVMA, 0, gpa >> 2, 0), name, start + longint'(offset));
       drain(name);
 
       // a forced walk that read the g leaf two or more cycles after the fence may fill
@@ -929,7 +935,7 @@ class tb_fence_corners_test extends tb_fence_base;
       env.wait_cycles(20);
 
       version = flip(leaf, PTE_WRITE);
-      start = env.cycle + 4;
+      start   = env.cycle + 4;
       void'(send_at(1, request(vs, huge_va + 64'h2_3000, ACC_LOAD), {name, " inner"}, start));
       fence_item = send_at(2, fence(vs, OP_HFENCE_VVMA, 0, huge_va + 64'h10_0000, 1), name,
                            start + longint'(offset));
@@ -963,14 +969,13 @@ class tb_fence_corners_test extends tb_fence_base;
 
       clear_reads();
       version = flip(leaf, PTE_WRITE);
-      start = env.cycle + 4;
-      first = send_at(1, request(vs, merge_va + 64'h8, ACC_LOAD), {name, " first"}, start);
+      start   = env.cycle + 4;
+      first   = send_at(1, request(vs, merge_va + 64'h8, ACC_LOAD), {name, " first"}, start);
       if (data_offset < 0) begin
         // timing pass, its fence comes after the walk
         drain(name);
         data_offset = env.data_cycle.size() > 0 ? env.data_cycle[$] - first.accept_cycle : 0;
-        tb_log::info($sformatf("late merge: leaf data %0d cycles after the request",
-                               data_offset));
+        tb_log::info($sformatf("late merge: leaf data %0d cycles after the request", data_offset));
         fence_item = send(2, fence(vs, OP_HFENCE_VVMA, 0, merge_va, 1), name);
         drain(name);
         continue;
@@ -978,7 +983,7 @@ class tb_fence_corners_test extends tb_fence_base;
       fence_item = send_at(2, fence(vs, OP_HFENCE_VVMA, 0, merge_va, 1), name,
                            start + data_offset + longint'(offset));
       wait_answered(fence_item);
-      same_core = send(1, request(vs, merge_va + 64'h10, ACC_LOAD), {name, " same core"});
+      same_core  = send(1, request(vs, merge_va + 64'h10, ACC_LOAD), {name, " same core"});
       other_core = send(3, request(vs, merge_va + 64'h18, ACC_LOAD), {name, " other core"});
       drain(name);
       if (is_old(same_core, version) || is_old(other_core, version))
@@ -1015,8 +1020,9 @@ class tb_fence_corners_test extends tb_fence_base;
         if (word != 0) dkt_dpi_poke(new_page + 64'(8 * i), word);
       end
       void'(flip(new_page + leaf_offset, PTE_WRITE));
-      dkt_dpi_poke(g_leaf, (dkt_dpi_peek(g_leaf) & ~(((64'h1 << PPN_W) - 1) << PTE_PPN_LSB)) |
-                   ((new_page >> 12) << PTE_PPN_LSB));
+      dkt_dpi_poke(
+          g_leaf, (dkt_dpi_peek(g_leaf
+          ) & ~(((64'h1 << PPN_W) - 1) << PTE_PPN_LSB)) | ((new_page >> 12) << PTE_PPN_LSB));
       version = dkt_dpi_version();
       fence_item = send(2, fence(vs, OP_HFENCE_GVMA, 0, table_gpa >> 2, 0), name);
       drain(name);
@@ -1096,7 +1102,7 @@ class tb_fence_stream_test extends tb_fence_base;
     quiet_memory(4);
 
     for (int i = 0; i < PAGES; i++)
-    void'(send(1 + i % 7, request(vs, region + (longint'(i) << 12), ACC_LOAD), "warm"));
+      void'(send(1 + i % 7, request(vs, region + (longint'(i) << 12), ACC_LOAD), "warm"));
     drain("warm-up");
 
     stream_on = 1'b1;
@@ -1108,8 +1114,13 @@ class tb_fence_stream_test extends tb_fence_base;
     while (env.cycle < stop && !env.hung) begin
       for (int c = 1; c < NUM_CORES; c++)
       if (env.cores[c].queue.size() < 2)
-        lookups.push_back(send(c, request(vs, region + (longint'(rng.below(PAGES)) << 12) + 64'h20,
-                                          ACC_LOAD), "stream lookup"));
+        lookups.push_back(send(
+                          c,
+                          request(
+                              vs, region + (longint'(rng.below(PAGES)) << 12) + 64'h20, ACC_LOAD
+                          ),
+                          "stream lookup"
+                          ));
       @(posedge env.vif.clk);
     end
     stream_on = 1'b0;
@@ -1123,12 +1134,18 @@ class tb_fence_stream_test extends tb_fence_base;
     tb_log::measure("fence_stream_lookup_latency_max", $sformatf("%0d", worst));
     tb_log::measure("fence_stream_lookups_per_cycle", $sformatf(
                     "%0.2f", real'(lookups.size()) / real'(STREAM_CYCLES)));
-    tb_log::info($sformatf("%0d address fences and %0d lookups in %0d cycles, mean latency %0.1f",
-                           fences, lookups.size(), env.cycle - first_fence,
-                           real'(total) / real'(lookups.size() > 0 ? lookups.size() : 1)));
+    tb_log::info($sformatf(
+                 "%0d address fences and %0d lookups in %0d cycles, mean latency %0.1f",
+                 fences,
+                 lookups.size(),
+                 env.cycle - first_fence,
+                 real'(total) / real'(lookups.size() > 0 ? lookups.size() : 1)
+                 ));
     if (worst > env.response_bound())
-      tb_log::error($sformatf("a lookup took %0d cycles under the fence stream, bound %0d", worst,
-                              env.response_bound()));
+      tb_log::error(
+          $sformatf(
+          "a lookup took %0d cycles under the fence stream, bound %0d", worst, env.response_bound()
+          ));
   endtask
 endclass
 
@@ -1175,13 +1192,16 @@ class tb_fence_random_test extends tb_random_test;
     req_op_e op;
     dkt_dpi_random_request(c, bits);
     req = unpack_request(bits);
-    case (rng.below(3))
+    case (rng.below(
+        3
+    ))
       0: op = OP_SFENCE_VMA;
       1: op = OP_HFENCE_VVMA;
       default: op = OP_HFENCE_GVMA;
     endcase
-    return as_fence(req, op, rng.percent(50), rng.percent(50),
-                    op == OP_HFENCE_GVMA ? req.rs1 >> 2 : req.rs1);
+    return as_fence(
+        req, op, rng.percent(50), rng.percent(50), op == OP_HFENCE_GVMA ? req.rs1 >> 2 : req.rs1
+    );
   endfunction
 
   // flips write on one leaf of a random target, every entry of a napot range alike, when the
@@ -1204,7 +1224,9 @@ class tb_fence_random_test extends tb_random_test;
     longint va;
     int kind = dkt_dpi_target(rng.below(dkt_dpi_target_count()), space, g_space, va);
     core_req_t req = request(space, longint'(va), ACC_LOAD);
-    bit g_change = kind == SPACE_VS && req.hgatp.mode != 0 && (req.satp.mode == 0 || rng.percent(40));
+    bit g_change = kind == SPACE_VS && req.hgatp.mode != 0 && (req.satp.mode == 0 || rng.percent(
+        40
+    ));
     core_req_t fence_req;
     int core = rng.below(NUM_CORES);
 
@@ -1215,9 +1237,19 @@ class tb_fence_random_test extends tb_random_test;
       if (!change_leaf(leaf_addr(g_space, gpa), fence_req)) return 0;
     end else begin
       if (req.satp.mode == 0) return 0;
-      fence_req = as_fence(req, kind == SPACE_HOST ? OP_SFENCE_VMA : (rng.percent(50) ?
-                           OP_HFENCE_VVMA : OP_SFENCE_VMA), rng.percent(40), rng.percent(40),
-                           longint'(va));
+      fence_req = as_fence(
+          req,
+          kind == SPACE_HOST ? OP_SFENCE_VMA : (rng.percent(
+              50
+          ) ? OP_HFENCE_VVMA : OP_SFENCE_VMA),
+          rng.percent(
+              40
+          ),
+          rng.percent(
+              40
+          ),
+          longint'(va)
+      );
       if (!change_leaf(leaf_addr(space, longint'(va)), fence_req)) return 0;
     end
     cover_fence = send(core, fence_req, $sformatf("covering fence %0d", changes));
@@ -1242,8 +1274,9 @@ class tb_fence_random_test extends tb_random_test;
     // the next change waits until the fence of the last one has been answered
     if (issued >= next_change && (cover_fence == null || cover_fence.answered)) begin
       if (cover_fence != null && dkt_dpi_uncovered() != 0)
-        tb_log::error($sformatf("test setup: %0d table changes left without a covering fence",
-                                dkt_dpi_uncovered()));
+        tb_log::error(
+            $sformatf(
+            "test setup: %0d table changes left without a covering fence", dkt_dpi_uncovered()));
       for (int attempt = 0; attempt < 8; attempt++) if (make_change()) break;
       next_change = issued + longint'(change_every);
     end
@@ -1260,12 +1293,17 @@ class tb_fence_random_test extends tb_random_test;
     end
     drain("random traffic with fences");
     if (dkt_dpi_uncovered() != 0)
-      tb_log::error($sformatf("test setup: %0d table changes left without a covering fence",
-                              dkt_dpi_uncovered()));
-    tb_log::info($sformatf("%0d random fences, %0d table changes with their fences, %0d reads answered with an error",
-                           random_fences, changes, env.axi.error_replies));
+      tb_log::error(
+          $sformatf(
+          "test setup: %0d table changes left without a covering fence", dkt_dpi_uncovered()));
+    tb_log::info($sformatf(
+                 "%0d random fences, %0d table changes with their fences, %0d reads answered with an error",
+                 random_fences,
+                 changes,
+                 env.axi.error_replies
+                 ));
     if (env.sb.checked != requests + changes)
-      tb_log::error($sformatf("%0d requests issued, %0d answered", requests + changes,
-                              env.sb.checked));
+      tb_log::error($sformatf(
+                    "%0d requests issued, %0d answered", requests + changes, env.sb.checked));
   endtask
 endclass

@@ -49,7 +49,9 @@ class tb_scoreboard;
   // a fence enters the model at its handshake, so changes made before it are covered
   function void accept(tb_item item);
     if (item.req.op != OP_TRANSLATE)
-      item.fence_id = dkt_dpi_fence_issue(instance_index, pack_request(item.req), item.accept_cycle);
+      item.fence_id = dkt_dpi_fence_issue(
+          instance_index, pack_request(item.req), item.accept_cycle
+      );
   endfunction
 
   function void check(tb_item item, core_resp_t resp);
@@ -82,8 +84,19 @@ class tb_scoreboard;
       return;
     end
 
-    result = dkt_dpi_check(instance_index, pack_request(item.req), item.accept_cycle, item.answer_cycle,
-                           pack_response(resp), expected_bits, version);
+    result = dkt_dpi_check(
+        instance_index,
+        pack_request(
+            item.req
+        ),
+        item.accept_cycle,
+        item.answer_cycle,
+        pack_response(
+            resp
+        ),
+        expected_bits,
+        version
+    );
     expected = unpack_response(expected_bits, item.req.id);
     item.seen_version = version;
     if (result != 1) begin
