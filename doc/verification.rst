@@ -40,6 +40,13 @@ after retirement. A response that matches only a version that a bound fence
 replaced is reported as a stale translation. Fence responses are sampled
 ahead of translation responses of the same cycle.
 
+A fence covers a change when the change lies in its scope: hfence.vvma and
+sfence.vma cover the VS or host tables of their context, and hfence.gvma
+covers the G-stage tables of its VMID and, because every combined
+translation of the VMID dies, the VS leaf entries of that VMID as well. An
+address form covers only leaf entries whose page holds the fenced address,
+so the tests change non-leaf entries under context fences only.
+
 Because the design's arrays are not observed, the fill invariant is checked
 at the ports. After a fence covering a changed page has been answered, the
 next access must see the new tables, and the directed fence tests also
