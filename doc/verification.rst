@@ -40,6 +40,13 @@ after retirement. A response that matches only a version that a bound fence
 replaced is reported as a stale translation. Fence responses are sampled
 ahead of translation responses of the same cycle.
 
+A fence covers a change when the change lies in its scope: hfence.vvma and
+sfence.vma cover the VS or host tables of their context, and hfence.gvma
+covers the G-stage tables of its VMID and, because every combined
+translation of the VMID dies, the VS leaf entries of that VMID as well. An
+address form covers only leaf entries whose page holds the fenced address,
+so the tests change non-leaf entries under context fences only.
+
 Because the design's arrays are not observed, the fill invariant is checked
 at the ports. After a fence covering a changed page has been answered, the
 next access must see the new tables, and the directed fence tests also
@@ -108,7 +115,13 @@ that started before the fence is found whether or not the tables changed.
      - L1-miss, L2-hit latency for each page size, with all native sizes
        present at addresses whose naive bank bits collide.
    * - walk_reads
-     - Reads of a cold Sv48-over-Sv48x4 4K walk and of a warm walk.
+     - Reads of cold walks, counted by the model from the tables: Sv48 over
+       Sv48x4 4K (24), Sv39 over Sv39x4 4K, VS 2M over G 4K, VS 1G over G 2M,
+       VS 512G over G 1G, VS 4K over G 1G, VS 64K over G 64K, and single-stage
+       Sv48 4K and Sv39 2M. For every nested case but the 512G leaf, a warm
+       walk to another leaf of the same leaf table on the same guest page
+       makes exactly one read.
+
    * - fence_take_effect
      - Every fence form (each hfence.gvma and hfence.vvma form, sfence.vma
        with V set and clear, broadcast forms) after a leaf change, with
@@ -150,13 +163,8 @@ that started before the fence is found whether or not the tables changed.
    * - fence_random
      - Random traffic as in random with fences of every form and broadcast
        bit on every core, and a leaf change (VS, host or G) every 40 requests,
-       each followed by a fence that covers it before the next change.
-     - Reads of cold walks, counted by the model from the tables: Sv48 over
-       Sv48x4 4K (24), Sv39 over Sv39x4 4K, VS 2M over G 4K, VS 1G over G 2M,
-       VS 512G over G 1G, VS 4K over G 1G, VS 64K over G 64K, and single-stage
-       Sv48 4K and Sv39 2M. For every nested case but the 512G leaf, a warm
-       walk to another leaf of the same leaf table on the same guest page
-       makes exactly one read.
+       each followed by a fence that covers it before the next change. 20,000
+       requests on two seeds and 100,000 on a third.
 
 Random traffic
 --------------
