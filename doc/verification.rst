@@ -51,7 +51,8 @@ bound of the interface specification.
    * - same_page
      - Four to eight misses to one cold page on consecutive cycles from one
        core, in eight contexts (nested, single-stage, superpage leaves over
-       smaller G leaves). A monitor on the L1-to-L2 lookup port counts exactly
+       smaller G leaves), each made current first by a walk that faults at
+       an empty root entry and so fills nothing. A monitor on the L1-to-L2 lookup port counts exactly
        one L2 lookup, the AXI slave counts the reads of the model's one cold
        walk, and the same burst again is answered at L1-hit latency with no
        lookup and no read.
