@@ -34,7 +34,7 @@ not pass, says so in the last column.
        with its current value reached an SRAM array. Only the fence on an
        exhausted register stalls. The scrubber sweeps the banks and the G-TLB
        in parallel and turns urgent at half window.
-     - dv/unit/ctx burst512 and starved pass. dv/tb epoch_wrap seed 1 (hfence.vvma only) passes: 1,025 fences wrap the VS epoch four times under lookup traffic on every core, with every bound met. Seed 2 mixes in hfence.gvma and stopped on a G-TLB assertion, not rerun since the G-TLB fill port changed. The top-level 512-fence burst is not written yet.
+     - dv/unit/ctx burst512 and starved pass. dv/tb epoch_wrap seed 1 (hfence.vvma only) passes: 1,025 fences wrap the VS epoch four times under lookup traffic on every core, with every bound met. Seed 2, with a quarter of the fences hfence.gvma x0, vmid, passes as well. The top-level 512-fence burst is not written yet.
    * - 3
      - All three native sizes present and their bank bits equal, so the three
        probes share a bank and the hit answers in cycle 9.
@@ -87,7 +87,7 @@ not pass, says so in the last column.
      - A miss on the page of an outstanding slot is a secondary with no L2
        lookup. A refill is dropped when the page is present. One-hot hit
        assertion.
-     - Fix in the RTL and the one-hot assertion runs in every top-level test. dv/tb same_page counts exactly one L2 lookup, one walk's reads and L1 hits after the fill. Its burst was not back to back because its warm-up left the context unresolved. The warm-up has been changed and not yet run, so the test stays a known issue.
+     - Fix in the RTL and the one-hot assertion runs in every top-level test. dv/tb same_page passes: a burst of four to eight misses to one page on consecutive cycles makes exactly one L2 lookup and one walk's reads, and the same burst again hits in the L1.
    * - 10
      - A copy loop alternating V=1 and V=0 accesses resolves its context on
        every request.

@@ -93,9 +93,7 @@ issues. They run in every `make test` and do not fail it.
 | Walker restart under stress | `dv/unit/walk` test `stress` on seed 6 sees a restarted walk read a VS entry where a G-stage read of the table address is due, then commit an L2 fill the reference does not expect. Listed in `dv/known_issues.txt`. |
 | Urgent scrub in the G-TLB | `dv/unit/wc` test `random` on seed 14 sees an urgent scrub set wait past the testbench bound while lookups keep the G-TLB busy. Listed in `dv/known_issues.txt`. |
 | Shootdown tree not built | A fence with the broadcast bit is applied in its own instance only. The shootdown links stay idle (no valid, no credit), and the four-instance testbench does not exist yet. |
-| Fences barely tested at the top level | Only `epoch_wrap` issues fences at the top level (hfence.vvma x0, x0 and hfence.gvma x0, vmid, with no table change), so the two-cycle take-effect bound, address fences and the fill-versus-fence races are not measured. |
-| G-TLB assertion under hfence.gvma | `dv/tb` test `epoch_wrap` on seed 2, which mixes hfence.gvma x0, vmid into a stream of context fences on one VM, stopped on the `FillHeld` assertion of dkt_gtlb. The G-TLB fill port has changed since, and the test has not been run against that change. Seed 1 runs hfence.vvma only and passes. |
-| Back-to-back misses to one page | `dv/tb` test `same_page` saw the third of a burst of misses to one page taken 5 cycles late. The cause was the test's warm-up request, which failed the address check and so left the context unresolved. The test now warms up with a walk that faults at its root, and has not been run since, so its line stays in `dv/known_issues.txt`. |
+| Fences barely tested at the top level | Only `epoch_wrap` issues fences at the top level (hfence.vvma x0, x0 and hfence.gvma x0, vmid, with no table change). It wraps one VMID's VS epoch four times under lookup traffic on every core with every bound met, but the two-cycle take-effect bound, address fences and the fill-versus-fence races are not measured. |
 | Broadcast-ack and restart-limit rules not built | The rule that an instance acks a broadcast fence only after covered old responses are delivered, and the hold of covering fences after repeated walk restarts, are specified but not in the RTL. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends. A request offered then is accepted one cycle later. |
 | L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. No test reaches that case. |
