@@ -34,8 +34,7 @@ not pass, says so in the last column.
        with its current value reached an SRAM array. Only the fence on an
        exhausted register stalls. The scrubber sweeps the banks and the G-TLB
        in parallel and turns urgent at half window.
-     - dv/unit/ctx burst512 and starved pass. dv/tb fence_burst measures every fence at 2 cycles with L2 traffic on four cores, but stops at a G-TLB assertion under make test.
-     - dv/unit/ctx burst512 and starved pass. dv/tb epoch_wrap seed 1 (hfence.vvma only) passes: 1,025 fences wrap the VS epoch four times under lookup traffic on every core, with every bound met. Seed 2 mixes in hfence.gvma and stops on a G-TLB assertion. The top-level 512-fence burst is not written yet.
+     - dv/unit/ctx burst512 and starved pass. dv/tb fence_burst measures every fence of a 512-fence burst on one VMID at 2 cycles, with L2 traffic on four cores and another VMID's fences in between. dv/tb epoch_wrap wraps the VS epoch four times (and the G epoch once on seed 2) under lookup traffic on every core, with every bound met and no fence blocked on a floor.
    * - 3
      - All three native sizes present and their bank bits equal, so the three
        probes share a bank and the hit answers in cycle 9.
@@ -88,7 +87,7 @@ not pass, says so in the last column.
      - A miss on the page of an outstanding slot is a secondary with no L2
        lookup. A refill is dropped when the page is present. One-hot hit
        assertion.
-     - Fix in the RTL and the one-hot assertion runs in every top-level test. dv/tb same_page counts exactly one L2 lookup, one walk's reads and L1 hits after the fill, but fails because the third miss of the burst is taken 5 cycles late (known issue).
+     - Fix in the RTL and the one-hot assertion runs in every top-level test. dv/tb same_page passes: a burst of four to eight misses to one page on consecutive cycles makes exactly one L2 lookup and one walk's reads, and the same burst again hits in the L1.
    * - 10
      - A copy loop alternating V=1 and V=0 accesses resolves its context on
        every request.
