@@ -222,6 +222,11 @@ the non-global entries of that V (its global ones too when the VMID changes),
 so the array only ever holds entries of the slice's two current contexts and
 kills and probes are decoded per register rather than per entry.
 
+The page of a request is ``rs1[49:12]`` in every translation mode, the bits
+that name the page of a VA fence, so a high-half virtual address keeps its
+sign bits 49:48 in the L1 and L2 keys and in the walker's key, and probes and
+walker poison find it.
+
 A miss slot that a kill or probe marks while its lookup is outstanding, or
 while it holds a result that is not yet on the core port, drops that result
 (when it arrives, or at once when it is already held) and sends a new L2

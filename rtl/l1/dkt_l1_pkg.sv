@@ -132,7 +132,9 @@ package dkt_l1_pkg;
       decode.fault_status = RESP_GUEST_PAGE_FAULT;
     end
 
-    decode.vpn = decode.vs_active ? {2'b00, rs1[47:PAGE_OFFSET_W]} : rs1[GPA_W-1:PAGE_OFFSET_W];
+    // a high-half virtual address keeps its sign bits 49:48 in the page, as the page of a va
+    // fence does, so that probes and walker poison find it
+    decode.vpn = rs1[GPA_W-1:PAGE_OFFSET_W];
 
     // normalized context key
     decode.key.virt = req.virt;
