@@ -11,12 +11,15 @@ module tb_wc;
   localparam int VS_CAPACITY = 64;
   localparam int GW_CAPACITY = 32;
   localparam longint FILL_SETTLE = 24;
-  // 16 walkers, 4 sizes each, and at most 11 cycles per read while probes, fills and urgent
-  // scrubs keep the ram busy
-  localparam longint LOOKUP_BOUND = 16 * 4 * 11 + 64;
+  // 16 walkers, 4 sizes each, and at most 13 cycles per read while probes, fills and urgent
+  // scrubs keep the ram busy (the age limit, a closed guard cycle, then an aged fill and an
+  // aged scrub, each followed by a closed guard cycle)
+  localparam longint LOOKUP_BOUND = 16 * 4 * 13 + 64;
   localparam longint PROBE_BOUND = 120;
   localparam longint FILL_BOUND = 150;
-  localparam longint SCRUB_BOUND = 40;
+  // wait of an urgent scrub set against every other requester of the g-tlb ram
+  localparam longint SCRUB_BOUND = 11;
+  localparam longint SCRUB_AGE = 8;
 
   // model records, written from the unit description
   typedef struct packed {
@@ -238,6 +241,8 @@ module tb_wc;
   bit g_fill_doomed;
   longint g_fill_wait;
   longint scrub_wait;
+  longint max_scrub_wait;
+  int stat_aged_scrubs;
   bit probe_ready_hist[3];
 
   // statistics
@@ -252,6 +257,7 @@ module tb_wc;
   int stat_kills;
   int stat_scrubs;
   int stat_wraps;
+  int stat_withdrawn;
 
   // results seen by directed tests
   bit g_seen[NUM_WALKERS];
@@ -570,6 +576,7 @@ module tb_wc;
   int rate_gpa_probe;
   int rate_stale;
   int rate_g_kill;
+  int rate_withdraw;
   bit scrub_run;
   bit sweep_active;
   int sweep_next;
@@ -783,6 +790,10 @@ module tb_wc;
     if (!g_fill_valid && g_fill_q.size() != 0) begin
       g_fill_valid = 1'b1;
       g_fill = g_fill_q.pop_front();
+    end else if (g_fill_valid && !g_fill_ready && $urandom_range(0, 99) < rate_withdraw) begin
+      // a poisoned walk takes back the fill it was offering
+      g_fill_valid = 1'b0;
+      stat_withdrawn++;
     end
     if (!gw_fill_valid && gw_fill_q.size() != 0) begin
       gw_fill_valid = 1'b1;
@@ -1011,10 +1022,18 @@ module tb_wc;
       stat_scrubs++;
       last_scrub_take = t;
       sweep_last_take = t;
+      if (scrub_valid && scrub_urgent) begin
+        if (scrub_wait > max_scrub_wait) max_scrub_wait = scrub_wait;
+        if (scrub_wait >= SCRUB_AGE) stat_aged_scrubs++;
+      end
       scrub_wait = 0;
     end else if (scrub_valid && scrub_urgent) begin
       scrub_wait++;
-      if (scrub_wait == SCRUB_BOUND) fail("urgent scrub not taken");
+      if (scrub_wait == SCRUB_BOUND + 1) begin
+        fail($sformatf("urgent scrub of set %0d waited past %0d cycles", scrub_set, SCRUB_BOUND));
+      end
+    end else begin
+      scrub_wait = 0;
     end
     if (sweep_active && scrub_q.size() == 0 && !scrub_valid && !scrub_take
         && t >= sweep_last_take + longint'(SCRUB_LATENCY)) begin
@@ -1120,6 +1139,7 @@ module tb_wc;
     rate_gpa_probe = 0;
     rate_stale = 0;
     rate_g_kill = 30;
+    rate_withdraw = 0;
   endtask
 
   task automatic apply_reset(int cycles);
@@ -1151,6 +1171,7 @@ module tb_wc;
     next_g_advance = '0;
     next_g_override = '0;
     sweep_active = 1'b0;
+    scrub_wait = 0;
     probe_ready_hist = '{default: 1'b0};
     model_clear();
     repeat (cycles) @(posedge clk);
@@ -1272,8 +1293,10 @@ module tb_wc;
   endtask
 
   `include "tb_wc_tests.svh"
+  `include "tb_wc_bank.svh"
 
   initial begin
+    bank_reset_stimulus();
     if (!$value$plusargs("test=%s", test_name)) test_name = "vswc_levels";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     debug = $test$plusargs("debug");
@@ -1291,6 +1314,7 @@ module tb_wc;
     ctx_pool = '{3, 64, 127, 9, 0, 70, 5, 100};
     foreach (region[i]) region[i] = VPN_W'({$urandom, $urandom});
     quiet();
+    bk_region = region[0];
 
     // a falling edge on rst_n, so the asynchronous resets fire
     rst_n = 1'b1;
@@ -1309,6 +1333,10 @@ module tb_wc;
       "scrub": test_scrub();
       "starve": test_starve();
       "epoch_wrap": test_epoch_wrap();
+      "urgent_bound": test_urgent_bound();
+      "bank_plru": test_bank_plru();
+      "bank_scrub": test_bank_scrub();
+      "bank_urgent": test_bank_urgent();
       "random": test_random();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
@@ -1319,8 +1347,9 @@ module tb_wc;
 
     $display("stats: vs %0d lookups %0d hits, g %0d lookups %0d leaf hits %0d table hits",
              stat_vs_lookups, stat_vs_hits, stat_g_lookups, stat_g_hits, stat_table_hits);
-    $display("stats: %0d g fills %0d dropped, %0d kills, %0d probes, %0d scrubs, %0d wraps",
-             stat_g_fills, stat_g_dropped, stat_kills, stat_probes, stat_scrubs, stat_wraps);
+    $display("stats: %0d g fills %0d dropped %0d withdrawn, %0d kills, %0d probes, %0d scrubs",
+             stat_g_fills, stat_g_dropped, stat_withdrawn, stat_kills, stat_probes, stat_scrubs);
+    $display("stats: %0d wraps", stat_wraps);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
