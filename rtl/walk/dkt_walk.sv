@@ -534,6 +534,7 @@ module dkt_walk
                         in_pipe[w],
                         finished_q[w]
                         })
+    `DKT_ASSERT(GtlbGpaInRange, want_gtlb_q[w] |-> state_q[w].gpa_ppn[PPN_W-1:GPPN_W] == '0)
     `DKT_ASSERT(FreedWhenIdle,
                 busy_q[w] && !busy_d[w] |-> !event_q[w] && !result_q[w]
                                && !commit_q[w] && !committing[w] && !done_holds[w])

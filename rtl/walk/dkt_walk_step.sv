@@ -366,6 +366,8 @@ module dkt_walk_step
   `DKT_ASSERT(WalkerOncePerPipe,
               check_valid_q && decide_valid_q |-> check_walker_q != decide_walker_q)
   `DKT_ASSERT(LogNotFull, log_valid_o |-> decide_state_q.log_count < LOG_COUNT_W'(LOG_DEPTH))
+  `DKT_ASSERT(GFillGpaInRange,
+              log_valid_o && record.g_leaf |-> decide_state_q.gpa_ppn[PPN_W-1:GPPN_W] == '0)
   `DKT_ASSERT(NoReadAfterFault,
               wb_valid_o && next_state.fault_point != FAULT_AT_NONE |-> wb_next_o == NEXT_DONE)
   `DKT_ASSERT(

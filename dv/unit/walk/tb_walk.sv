@@ -110,7 +110,7 @@ module tb_walk;
     fault_point_e point;
     fault_class_e fault_class;
     bit implicit;
-    logic [GPA_W-1:0] gpa;
+    logic [PA_W-1:0] gpa;
     logic [PPN_W-1:0] host;
     int size;
     int vs_size;
@@ -325,6 +325,7 @@ module tb_walk;
   int reads_of[NW];
   int walks_done;
   int restarts;
+  int wide_gpa_faults;
   int no_fill_answers;
   int faults_seen[3];
   int fills_seen[4];
@@ -622,7 +623,7 @@ module tb_walk;
             t.point = FAULT_AT_VS;
             t.fault_class = FAULT_GUEST_PAGE;
             t.implicit = 1;
-            t.gpa = {table_gppn[GPPN_W-1:0], vs_slot(PPN_W'(vpn), level), 3'b000};
+            t.gpa = {table_gppn, vs_slot(PPN_W'(vpn), level), 3'b000};
             return t;
           end
           g = g_reference(vmid, table_gppn);
@@ -630,7 +631,7 @@ module tb_walk;
             t.point = FAULT_AT_VS;
             t.fault_class = FAULT_GUEST_PAGE;
             t.implicit = 1;
-            t.gpa = {table_gppn[GPPN_W-1:0], vs_slot(PPN_W'(vpn), level), 3'b000};
+            t.gpa = {table_gppn, vs_slot(PPN_W'(vpn), level), 3'b000};
             return t;
           end
           host = g.host;
@@ -666,14 +667,14 @@ module tb_walk;
       if (gpa_beyond(final_gppn, g_levels)) begin
         t.point = FAULT_AT_FINAL_G;
         t.fault_class = FAULT_GUEST_PAGE;
-        t.gpa = {final_gppn[GPPN_W-1:0], 12'h0};
+        t.gpa = {final_gppn, 12'h0};
         return t;
       end
       g = g_reference(vmid, final_gppn);
       if (g.fault) begin
         t.point = FAULT_AT_FINAL_G;
         t.fault_class = FAULT_GUEST_PAGE;
-        t.gpa = {final_gppn[GPPN_W-1:0], 12'h0};
+        t.gpa = {final_gppn, 12'h0};
         return t;
       end
       t.host   = g.host;
@@ -1911,7 +1912,7 @@ module tb_walk;
         t.point = FAULT_AT_VS;
         t.fault_class = FAULT_GUEST_PAGE;
         t.implicit = 1;
-        t.gpa = {gppn[GPPN_W-1:0], vs_slot(PPN_W'(walks[w].vpn), vs_level), 3'b000};
+        t.gpa = {gppn, vs_slot(PPN_W'(walks[w].vpn), vs_level), 3'b000};
         stop = 1;
       end
       return;
@@ -1935,8 +1936,7 @@ module tb_walk;
         t.point = final_g ? FAULT_AT_FINAL_G : FAULT_AT_VS;
         t.fault_class = a.error ? FAULT_ACCESS : FAULT_GUEST_PAGE;
         t.implicit = !final_g && !a.error;
-        t.gpa = final_g ? {gppn[GPPN_W-1:0], 12'h0} :
-            {gppn[GPPN_W-1:0], vs_slot(PPN_W'(walks[w].vpn), vs_level), 3'b000};
+        t.gpa = final_g ? {gppn, 12'h0} : {gppn, vs_slot(PPN_W'(walks[w].vpn), vs_level), 3'b000};
         stop = 1;
         return;
       end
@@ -1970,7 +1970,7 @@ module tb_walk;
         t.point = FAULT_AT_VS;
         t.fault_class = FAULT_GUEST_PAGE;
         t.implicit = 1;
-        t.gpa = {gppn[GPPN_W-1:0], vs_slot(PPN_W'(walks[w].vpn), vs_level), 3'b000};
+        t.gpa = {gppn, vs_slot(PPN_W'(walks[w].vpn), vs_level), 3'b000};
         stop = 1;
       end
       return;
@@ -2046,7 +2046,7 @@ module tb_walk;
           t.point = FAULT_AT_VS;
           t.fault_class = FAULT_GUEST_PAGE;
           t.implicit = 1;
-          t.gpa = {root_gppn[GPPN_W-1:0], vs_slot(PPN_W'(vpn), level), 3'b000};
+          t.gpa = {root_gppn, vs_slot(PPN_W'(vpn), level), 3'b000};
           return;
         end else begin
           g_perm_t unused_perm;
@@ -2088,7 +2088,7 @@ module tb_walk;
             t.point = FAULT_AT_VS;
             t.fault_class = FAULT_GUEST_PAGE;
             t.implicit = 1;
-            t.gpa = {next_gppn[GPPN_W-1:0], vs_slot(PPN_W'(vpn), level), 3'b000};
+            t.gpa = {next_gppn, vs_slot(PPN_W'(vpn), level), 3'b000};
             return;
           end else begin
             g_perm_t unused_perm;
@@ -2117,7 +2117,7 @@ module tb_walk;
       if (gpa_beyond(final_gppn, g_levels)) begin
         t.point = FAULT_AT_FINAL_G;
         t.fault_class = FAULT_GUEST_PAGE;
-        t.gpa = {final_gppn[GPPN_W-1:0], 12'h0};
+        t.gpa = {final_gppn, 12'h0};
         return;
       end
       g_step(w, generation, final_gppn, 1, 0, t, host, g_size, t.g_perm, g_pbmt, stop, restart,
@@ -2158,17 +2158,21 @@ module tb_walk;
       bad |= result.fault_class != t.fault_class || result.fault_implicit != t.implicit;
       if (t.fault_class == FAULT_GUEST_PAGE) bad |= result.fault_gpa != t.gpa;
       if (t.point == FAULT_AT_FINAL_G) begin
-        bad |= result.data.vs_perm != t.vs_perm || result.gppn != t.final_gppn[GPPN_W-1:0];
+        bad |= result.data.vs_perm != t.vs_perm || result.gppn != t.final_gppn;
       end
     end else if (!t.identity) begin
       bad |= result.data.ppn != (t.host & ~low_mask(t.size)) || int'(result.data.size) != t.size;
       bad |= int'(result.data.vs_size) != t.vs_size || result.data.vs_perm != t.vs_perm;
       bad |= result.data.g_perm != t.g_perm || result.data.pbmt != t.pbmt;
-      bad |= result.data.global_map != t.global_map || result.gppn != t.final_gppn[GPPN_W-1:0];
+      bad |= result.data.global_map != t.global_map || result.gppn != t.final_gppn;
     end
     if (t.identity) bad |= !result.no_fill;
     else if (no_fill_expected) bad |= !result.no_fill;
     else if (!no_fill_allowed) bad |= result.no_fill;
+    if (!bad && t.point != FAULT_AT_NONE && t.fault_class == FAULT_GUEST_PAGE
+        && t.gpa[PA_W-1:GPA_W] != '0) begin
+      wide_gpa_faults++;
+    end
     if (bad) begin
       fail($sformatf(
            "walker %0d vpn %h ctx %0d: result %s, expected point %0d class %0d implicit %0d gpa %h ppn %h size %0d vs_size %0d vs_perm %b g_perm %b pbmt %0d global %0d gppn %h no_fill %0d/%0d",
@@ -2191,7 +2195,7 @@ module tb_walk;
            t.g_perm,
            t.pbmt,
            t.global_map,
-           t.final_gppn[GPPN_W-1:0],
+           t.final_gppn,
            no_fill_expected,
            no_fill_allowed
            ));
@@ -2629,6 +2633,44 @@ module tb_walk;
       launch(ctx_bare_sv39x4, vpn);
       wait_idle();
     end
+    wide_gpa_ptes();
+  endtask
+
+  // vs ptes, table pointers and leaves, whose top ppn bit puts the gpa far past the x4 range
+  task automatic wide_gpa_ptes();
+    int walked_contexts[$];
+    walked_contexts = '{ctx_sv39_sv39x4, ctx_sv48_sv48x4, ctx_sv39_sv48x4, ctx_sv48_sv39x4};
+    wide_gpa_faults = 0;
+    foreach (walked_contexts[i]) begin
+      for (int leaf = 0; leaf < 2; leaf++) begin
+        int ctx;
+        logic [VPN_W-1:0] vpn;
+        path_entry_t path[$];
+        path_entry_t entry;
+        logic [63:0] pte;
+        ctx = walked_contexts[i];
+        wait_idle();
+        if (!map_page(ctx, SZ_4K, SZ_4K, vpn)) $fatal(1, "no room for a mapping");
+        walk_path(ctx, vpn, path);
+        entry.g_stage = 1;
+        foreach (path[j]) begin
+          if (!path[j].g_stage && pte_is_leaf(mem_read(path[j].word)) == leaf[0]) entry = path[j];
+        end
+        if (entry.g_stage) $fatal(1, "no vs pte of the wanted kind");
+        pte = mem_read(entry.word);
+        corrupted_word = entry.word;
+        corrupted_pte = pte;
+        pte[10+PPN_W-1] = 1'b1;
+        write_pte(entry.word, corrupted_pte, pte);
+        drive_kill(vmid_bit(ctx_vmid[ctx]), '0, 1);
+        launch(ctx, vpn);
+        wait_idle();
+        write_pte(corrupted_word, corrupted_pte, corrupted_pte);
+        drive_kill(vmid_bit(ctx_vmid[ctx]), '0, 1);
+      end
+    end
+    $display("guest-page faults with a gpa above bit %0d: %0d", GPA_W - 1, wide_gpa_faults);
+    if (wide_gpa_faults != 2 * walked_contexts.size()) fail("wide gpa faults missing");
   endtask
 
   // one walk, poisoned at a swept cycle, with its tables changed after the fence
