@@ -248,6 +248,47 @@ nothing but in rotation with the slices. A fill note that arrives in t+2
 counts toward the used bit of the epoch it carries, so a fill accepted in that
 cycle is killed by the advance.
 
+Miss path
+---------
+
+A walk runs on one of 16 walker contexts. Each context holds the walk key,
+written at start (modes and roots of both stages, the page, the VMID and
+context indices), and the walk state, which the step pipeline rewrites. The
+contexts share one step pipeline that takes one event per cycle, picked in
+rotation among the walkers that have one: a start, a walk-cache answer or an R
+beat. The event is registered with its walker's key, state and answer in the
+cycle it is picked, dkt_pte checks the entry in the next cycle, and in the
+third the decide stage computes the next state and the next request (VS walk
+cache, G-TLB, PTE read or end) and writes both back. A walker has at most one
+event or request in flight, so its state is never read by the pipeline while
+it is being written.
+
+Each translated VS table address and the final guest page leave a record in
+the walker's fill log, five at most. A walk that ends without a structural
+fault and unpoisoned is queued for the commit unit, which writes the records
+into the walk caches one at a time and then the combined entry into the L2.
+The walker is freed when its result has been taken on ``done`` and its commit
+has ended.
+
+Walk restart
+------------
+
+A kill or an address probe that matches a busy walker sets its poison bit.
+An address probe matches at the walker's VS leaf size once the leaf has been
+read, and before that at the size of the VS level the walk has reached. From
+a start or a restart until its first step the walker is matched at its root
+level, never at the levels or leaf size of the walk or attempt before it. The
+first step records the epochs and clears the poison bit, because nothing has
+been read yet. A fence in the cycle of that step keeps the bit set.
+
+A poisoned walker starts over at its next PTE read: it drops a read it has not
+issued, discards the beat of a read already outstanding, or stops when the
+decide stage asks for a read. It then walks again from the root with an empty
+fill log. Walk-cache lookups of a poisoned walker go on, because they read no
+page-table memory. A poisoned walk that ends without another read answers
+with ``no_fill`` set and commits nothing, and a commit in progress stops when
+its walker is poisoned.
+
 RAMs and flops
 --------------
 

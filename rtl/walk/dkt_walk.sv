@@ -138,6 +138,7 @@ module dkt_walk
   logic [NUM_WALKERS-1:0] kill_hit;
   logic [NUM_WALKERS-1:0] probe_hit;
   logic [NUM_WALKERS-1:0] free_now;
+  logic [NUM_WALKERS-1:0] restart;
 
   // start and context key
   assign start_ready_o = ready_q;
@@ -207,7 +208,6 @@ module dkt_walk
     for (int w = 0; w < NUM_WALKERS; w++) begin
       logic started;
       logic written;
-      logic restart;
       logic vswc_answer;
       logic gtlb_answer;
       logic beat;
@@ -219,9 +219,11 @@ module dkt_walk
       gtlb_answer = gtlb_resp_valid_i && gtlb_resp_i.walker == WALKER_W'(w);
       beat = r_fire && r_i.id == WALKER_W'(w);
 
-      // a poisoned walker drops the read it has not issued yet and starts over
+      // a poisoned walker starts over instead of reading: it drops the read it has not
+      // issued yet, discards the beat of the one it has, or stops at its next read
       cancel = poisoned_q[w] && want_read_q[w];
-      restart = written && wb_next == NEXT_READ && poisoned_q[w];
+      restart[w] = cancel || (beat && poisoned_q[w])
+                || (written && wb_next == NEXT_READ && poisoned_q[w]);
 
       free_now[w] = finished_q[w] && !result_q[w] && !done_holds[w] && !commit_q[w]
                  && !committing[w];
@@ -229,7 +231,7 @@ module dkt_walk
       busy_d[w] = (busy_q[w] && !free_now[w]) || started;
       finished_d[w] = (finished_q[w] && !free_now[w]) || (written && wb_next == NEXT_DONE);
       event_d[w] = (event_q[w] && !event_grant[w]) || started || vswc_answer || gtlb_answer
-                || beat || cancel || restart;
+                || beat || restart[w];
       want_vswc_d[w] = (want_vswc_q[w] && !vswc_taken[w]) || (written && wb_next == NEXT_VSWC);
       want_gtlb_d[w] = (want_gtlb_q[w] && !gtlb_taken[w]) || (written && wb_next == NEXT_GTLB);
       want_read_d[w] = (want_read_q[w] && !read_taken[w] && !cancel)
@@ -286,27 +288,27 @@ module dkt_walk
     logic started;
     logic written;
     logic beat;
-    logic cancel;
 
     assign started = start_fire && start_i.walker == WALKER_W'(w);
     assign written = wb_valid && wb_walker == WALKER_W'(w);
     assign beat = r_fire && r_i.id == WALKER_W'(w);
-    assign cancel = poisoned_q[w] && want_read_q[w];
 
+    // a new or restarted walk is matched by fences at its root level, never at the levels or
+    // leaf size of the walk or attempt before it
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         key_q[w]   <= '0;
         state_q[w] <= '0;
       end else begin
         if (started) begin
-          key_q[w] <= start_key;
+          key_q[w]   <= start_key;
+          state_q[w] <= begin_state(start_key);
         end
         if (written) begin
           state_q[w] <= wb_state;
         end
-        if (started || cancel || (beat && poisoned_q[w])
-            || (written && wb_next == NEXT_READ && poisoned_q[w])) begin
-          state_q[w].step <= STEP_BEGIN;
+        if (restart[w]) begin
+          state_q[w] <= begin_state(key_q[w]);
         end
       end
     end

@@ -155,6 +155,22 @@ package dkt_walk_pkg;
     endcase
   endfunction
 
+  // a walk at its root, before its first step, as the fence match sees it
+  function automatic walker_state_t begin_state(walker_key_t key);
+    walker_state_t state;
+    state = '0;
+    state.step = STEP_BEGIN;
+    state.vs_level = root_level(key.vs_mode);
+    state.g_level = root_level(key.g_mode);
+    state.vs_size = SIZE_512G;
+    state.vs_perm = '1;
+    state.g_size = SIZE_512G;
+    state.g_perm = '1;
+    state.fault_point = FAULT_AT_NONE;
+    state.fault_class = FAULT_PAGE;
+    return state;
+  endfunction
+
   // size of the region an address probe must match before the vs leaf is known
   function automatic page_size_e probe_size(walker_key_t key, walker_state_t state);
     if (key.vs_mode == STAGE_BARE) begin

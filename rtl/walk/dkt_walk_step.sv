@@ -150,15 +150,7 @@ module dkt_walk_step
 
     unique case (state.step)
       STEP_BEGIN: begin
-        next_state = '0;
-        next_state.vs_level = vs_root_level;
-        next_state.g_level = g_root_level;
-        next_state.vs_size = SIZE_512G;
-        next_state.vs_perm = '1;
-        next_state.g_size = SIZE_512G;
-        next_state.g_perm = '1;
-        next_state.fault_point = FAULT_AT_NONE;
-        next_state.fault_class = FAULT_PAGE;
+        next_state = begin_state(key);
         next_state.epoch.vs_epoch = ctx_state_i.vs_epoch[key.vmid_idx];
         next_state.epoch.ctx_epoch = ctx_state_i.ctx_epoch[key.ctx_idx];
         next_state.g_epoch = ctx_state_i.g_epoch[key.vmid_idx];

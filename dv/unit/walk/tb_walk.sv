@@ -299,8 +299,10 @@ module tb_walk;
 
   // knobs set by each test
   int ar_ready_pct = 80;
+  int read_latency_min = 1;
   int read_latency_max = 6;
   int read_error_pct = 0;
+  int cache_latency_min = 1;
   int cache_latency_max = 3;
   int cache_ready_pct = 80;
   int fill_ready_pct = 80;
@@ -323,9 +325,15 @@ module tb_walk;
 
   // counters the tests read
   int reads_of[NW];
+  int requests_of[NW];
+  int answers_of[NW];
+  obs_e request_kinds[NW][$];
+  int restarts_of[NW];
+  int wide_gpa_faults;
+  int fills_of[NW];
+  walk_result_t result_of[NW];
   int walks_done;
   int restarts;
-  int wide_gpa_faults;
   int no_fill_answers;
   int faults_seen[3];
   int fills_seen[4];
@@ -1095,7 +1103,7 @@ module tb_walk;
         int walker;
         walker = int'(ar.id);
         read.walker = walker;
-        read.due = cycle + longint'($urandom_range(1, read_latency_max));
+        read.due = cycle + longint'($urandom_range(read_latency_min, read_latency_max));
         read.data = mem_read(ar.addr[PA_W-1:3]);
         read.resp = AXI_RESP_OKAY;
         if ($urandom_range(0, 999) < read_error_pct) begin
@@ -1108,6 +1116,8 @@ module tb_walk;
         o.first_valid = ar_first_valid;
         obs_q[walker].push_back(o);
         reads_of[walker]++;
+        requests_of[walker]++;
+        request_kinds[walker].push_back(OBS_READ);
         if (ar.len != 0 || ar.size != 3'd3 || ar.burst != 2'b01 || ar.prot != 3'b001
             || ar.cache != 4'b0011 || ar.addr[2:0] != 0) begin
           fail($sformatf(
@@ -1129,6 +1139,7 @@ module tb_walk;
         a.error = r_beat.resp[1];
         a.cycle = cycle;
         answer_q[int'(r_beat.id)].push_back(a);
+        answers_of[int'(r_beat.id)]++;
       end
     end
   end
@@ -1176,7 +1187,7 @@ module tb_walk;
     int pick;
     a = '{default: 0};
     a.walker = int'(req.walker);
-    a.due = cycle + longint'($urandom_range(1, cache_latency_max));
+    a.due = cycle + longint'($urandom_range(cache_latency_min, cache_latency_max));
     foreach (vswc_entries[i]) begin
       vswc_entry_t e;
       e = vswc_entries[i];
@@ -1209,7 +1220,7 @@ module tb_walk;
     int pick;
     a = '{default: 0};
     a.walker = int'(req.walker);
-    a.due = cycle + longint'($urandom_range(1, cache_latency_max));
+    a.due = cycle + longint'($urandom_range(cache_latency_min, cache_latency_max));
     foreach (g_entries[i]) begin
       g_entry_t e;
       e = g_entries[i];
@@ -1332,6 +1343,7 @@ module tb_walk;
         a.ppn = vswc_resp.table_ppn;
         a.cycle = cycle;
         answer_q[int'(vswc_resp.walker)].push_back(a);
+        answers_of[int'(vswc_resp.walker)]++;
       end
       if (gtlb_resp_valid) begin
         answer_t a;
@@ -1345,6 +1357,7 @@ module tb_walk;
         a.pbmt = gtlb_resp.pbmt;
         a.cycle = cycle;
         answer_q[int'(gtlb_resp.walker)].push_back(a);
+        answers_of[int'(gtlb_resp.walker)]++;
       end
 
       // requests
@@ -1355,6 +1368,8 @@ module tb_walk;
         o.cycle = cycle;
         o.first_valid = cycle;
         obs_q[int'(vswc_req.walker)].push_back(o);
+        requests_of[int'(vswc_req.walker)]++;
+        request_kinds[int'(vswc_req.walker)].push_back(OBS_VSWC);
         vswc_answers.push_back(vswc_lookup(vswc_req));
       end
       if (gtlb_req_valid && gtlb_req_ready) begin
@@ -1364,6 +1379,8 @@ module tb_walk;
         o.cycle = cycle;
         o.first_valid = cycle;
         obs_q[int'(gtlb_req.walker)].push_back(o);
+        requests_of[int'(gtlb_req.walker)]++;
+        request_kinds[int'(gtlb_req.walker)].push_back(OBS_GTLB);
         gtlb_answers.push_back(gtlb_lookup(gtlb_req));
       end
 
@@ -1664,8 +1681,14 @@ module tb_walk;
 
   task automatic drive_kill(logic [VMID_ENTRIES-1:0] vmid_mask, logic [CTX_ENTRIES-1:0] ctx_mask,
                             bit g_stage);
-    fence_t f;
     @(negedge clk);
+    kill_now(vmid_mask, ctx_mask, g_stage);
+  endtask
+
+  // valid in the cycle of the negedge the caller stands on
+  task automatic kill_now(logic [VMID_ENTRIES-1:0] vmid_mask, logic [CTX_ENTRIES-1:0] ctx_mask,
+                          bit g_stage);
+    fence_t f;
     kill.valid = 1;
     kill.g_stage = g_stage;
     kill.vmid_mask = vmid_mask;
@@ -1691,8 +1714,13 @@ module tb_walk;
 
   task automatic drive_probe(logic [VMID_ENTRIES-1:0] vmid_mask, logic [CTX_ENTRIES-1:0] ctx_mask,
                              logic [VPN_W-1:0] vpn);
-    fence_t f;
     @(negedge clk);
+    probe_now(vmid_mask, ctx_mask, vpn);
+  endtask
+
+  task automatic probe_now(logic [VMID_ENTRIES-1:0] vmid_mask, logic [CTX_ENTRIES-1:0] ctx_mask,
+                           logic [VPN_W-1:0] vpn);
+    fence_t f;
     va_probe.valid = 1;
     va_probe.vpn = vpn;
     va_probe.vmid_mask = vmid_mask;
@@ -2224,6 +2252,8 @@ module tb_walk;
     last_seen[w] = walks[w].start_cycle;
     error_seen[w] = 0;
     expected_reads[w] = 0;
+    restarts_of[w] = 0;
+    fills_of[w] = 0;
     fence_cursor[w] = 0;
     while (fence_cursor[w] < fences.size() && fences[fence_cursor[w]].cycle < walks[w].start_cycle)
       fence_cursor[w]++;
@@ -2239,6 +2269,7 @@ module tb_walk;
 
       // the poisons before the restart point were cleared when the walk began again
       restarts++;
+      restarts_of[w]++;
       sure_poison[w]  = -1;
       maybe_poison[w] = -1;
       begin
@@ -2272,6 +2303,7 @@ module tb_walk;
         no_fill_allowed = 1;
     end
     check_result(w, t, o.result, no_fill_expected, no_fill_allowed);
+    result_of[w] = o.result;
     walks_done++;
     if (o.result.no_fill) no_fill_answers++;
     if (o.result.fault_point != FAULT_AT_NONE) faults_seen[int'(o.result.fault_class)]++;
@@ -2347,6 +2379,7 @@ module tb_walk;
     if (!poisoned(w) && !o.result.no_fill && wanted.size() != 0) begin
       fail($sformatf("walker %0d: %0d fills missing, first %s", w, wanted.size(), wanted[0]));
     end
+    fills_of[w] = seen.size();
     fill_q[w].delete();
     walk_active[w] = 0;
     shadows_running--;
@@ -2386,6 +2419,9 @@ module tb_walk;
     answer_q[w].delete();
     fill_q[w].delete();
     reads_of[w] = 0;
+    requests_of[w] = 0;
+    answers_of[w] = 0;
+    request_kinds[w].delete();
     walk_active[w] = 1;
     last_walker = w;
     fork
@@ -2808,6 +2844,231 @@ module tb_walk;
     wait_idle();
   endtask
 
+  // one walk poisoned exactly once, against the requests of the same walk unpoisoned
+  localparam int STEP_VSWC = 0;
+  localparam int STEP_GTLB = 1;
+  localparam int STEP_G_READ = 2;
+  localparam int STEP_VS_READ = 3;
+
+  int restart_cover[4][2];
+  int restart_cover_last;
+
+  function automatic int count_reads(obs_e kinds[$], int last);
+    int count;
+    count = 0;
+    for (int i = 0; i <= last && i < kinds.size(); i++) begin
+      if (kinds[i] == OBS_READ) count++;
+    end
+    return count;
+  endfunction
+
+  // flips d and the memory type of the vs leaf, or of the g leaf of the final page
+  function automatic void rewrite_leaf(int ctx, logic [VPN_W-1:0] vpn, bit g_stage);
+    path_entry_t path[$];
+    walk_path(ctx, vpn, path);
+    for (int i = path.size() - 1; i >= 0; i--) begin
+      logic [63:0] old;
+      logic [63:0] pte;
+      if (path[i].g_stage != g_stage || (g_stage && !path[i].final_g)) continue;
+      old = mem_read(path[i].word);
+      if (!pte_is_leaf(old)) continue;
+      pte = old;
+      pte[7] = ~pte[7];
+      pte[62:61] = pte[62:61] == 2'd2 ? 2'd0 : pte[62:61] + 2'd1;
+      write_pte(path[i].word, old, pte);
+      return;
+    end
+    $fatal(1, "no leaf to rewrite on the path of %h", vpn);
+  endfunction
+
+  task automatic restart_case(int ctx, int mode, int step, bit answered, int fence, bit rewrite,
+                              output bit ran);
+    logic [VPN_W-1:0] vpn;
+    path_entry_t path[$];
+    obs_e kinds[$];
+    ref_t old_tables;
+    ref_t new_tables;
+    bit restart_due;
+    int reads_due;
+    int kind;
+    int w;
+
+    ran = 0;
+    if (!map_page(ctx, SZ_4K, SZ_4K, vpn)) $fatal(1, "no room for a mapping");
+    walk_path(ctx, vpn, path);
+    w = $urandom_range(0, NW - 1);
+    vswc_mode = mode;
+    gtlb_mode = mode;
+    if (mode == CACHE_DEEPEST) begin
+      launch(ctx, vpn, w);
+      wait_idle();
+    end
+    launch(ctx, vpn, w);
+    wait_idle();
+    kinds = request_kinds[w];
+    if (step >= kinds.size()) return;
+    ran = 1;
+    old_tables = translate(ctx, vpn);
+
+    // the fence is valid in the cycle after the handshake or the answer
+    launch(ctx, vpn, w);
+    forever begin
+      if ((answered ? answers_of[w] : requests_of[w]) > step) break;
+      if (!walk_active[w]) begin
+        fail($sformatf("restart case ctx %0d step %0d: the walk ended before the step", ctx, step));
+        return;
+      end
+      @(negedge clk);
+    end
+    case (fence)
+      0: kill_now('0, ctx_bit(ctx), 0);
+      1: probe_now('0, ctx_bit(ctx), vpn);
+      default: kill_now(vmid_bit(ctx_vmid[ctx]), '0, 1);
+    endcase
+    // only a leaf the fence covers is changed
+    if (rewrite) begin
+      bit vs_leaf;
+      bit g_leaf;
+      vs_leaf = ctx_vs_levels[ctx] != 0;
+      g_leaf  = fence == 2 && vm_g_levels[ctx_vmid[ctx]] != 0;
+      if (vs_leaf && g_leaf) vs_leaf = coin();
+      if (vs_leaf || g_leaf) rewrite_leaf(ctx, vpn, !vs_leaf);
+    end
+    new_tables = translate(ctx, vpn);
+    wait_idle();
+
+    // restarted when a pte read would follow the fence, otherwise answered without fills
+    restart_due = count_reads(kinds, kinds.size() - 1) > count_reads(kinds, step) ||
+        (kinds[step] == OBS_READ && !answered);
+    reads_due = count_reads(kinds, step);
+    if (restart_due) begin
+      reads_due += mode == CACHE_MISS ? count_reads(kinds, kinds.size() - 1) : ctx_vs_levels[ctx];
+    end
+    if (restarts_of[w] != int'(restart_due)) begin
+      fail($sformatf(
+           "restart case ctx %0d mode %0d step %0d answered %0d fence %0d: %0d restarts, expected %0d",
+           ctx,
+           mode,
+           step,
+           answered,
+           fence,
+           restarts_of[w],
+           restart_due
+           ));
+    end
+    if (reads_of[w] != reads_due) begin
+      fail($sformatf(
+           "restart case ctx %0d mode %0d step %0d answered %0d: %0d reads, expected %0d",
+           ctx,
+           mode,
+           step,
+           answered,
+           reads_of[w],
+           reads_due
+           ));
+    end
+    if (restart_due) begin
+      check_result(w, new_tables, result_of[w], 0, 0);
+    end else begin
+      if (mode == CACHE_DEEPEST) old_tables.global_map = result_of[w].data.global_map;
+      check_result(w, old_tables, result_of[w], 1, 1);
+      if (fills_of[w] != 0) begin
+        fail($sformatf(
+             "restart case ctx %0d step %0d: poisoned after its last read, %0d fills",
+             ctx,
+             step,
+             fills_of[w]
+             ));
+      end
+      if (count_reads(kinds, kinds.size() - 1) != 0) restart_cover_last++;
+    end
+
+    kind = kinds[step] == OBS_VSWC ? STEP_VSWC : kinds[step] == OBS_GTLB ? STEP_GTLB : STEP_VS_READ;
+    if (kinds[step] == OBS_READ && mode == CACHE_MISS && path[count_reads(
+            kinds, step
+        )-1].g_stage) begin
+      kind = STEP_G_READ;
+    end
+    restart_cover[kind][answered]++;
+  endtask
+
+  function automatic logic [VPN_W-1:0] unmapped_vpn(int ctx);
+    for (int tries = 0; tries < 1000; tries++) begin
+      logic [VPN_W-1:0] vpn;
+      vpn = VPN_W'(random_page(va_bits(ctx), SZ_4K));
+      if (mem_read(
+              word_of(ctx_keys[ctx].vs_atp.ppn, table_index(PPN_W'(vpn), ctx_vs_levels[ctx] - 1, 0))
+          ) == 0) begin
+        return vpn;
+      end
+    end
+    $fatal(1, "no unmapped root entry in context %0d", ctx);
+  endfunction
+
+  // The walker's last walk ended at the root of an sv48 table. A probe in the start window of
+  // its next walk, an sv39 one, falls in that 512G region but not in the new 1G root region.
+  task automatic restart_stale_region(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      for (int delay = 0; delay < 6; delay++) begin
+        logic [VPN_W-1:0] vpn;
+        int w;
+        w = $urandom_range(0, NW - 1);
+        launch(ctx_host_sv48, unmapped_vpn(ctx_host_sv48), w);
+        wait_idle();
+        if (!map_page(ctx_host_sv39, SZ_4K, SZ_4K, vpn)) $fatal(1, "no room for a mapping");
+        launch(ctx_host_sv39, vpn, w);
+        repeat (delay) @(negedge clk);
+        drive_probe('0, ctx_bit(ctx_host_sv39), vpn ^ (VPN_W'(1) << 18));
+        wait_idle();
+        if (restarts_of[w] != 0) begin
+          fail($sformatf(
+               "walker %0d restarted by a probe outside its root region, delay %0d", w, delay));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_restart();
+    int walked_contexts[$];
+    int modes[2];
+    walked_contexts = '{
+        ctx_sv48_sv48x4,
+        ctx_sv39_sv39x4,
+        ctx_bare_sv48x4,
+        ctx_host_sv48,
+        ctx_sv48_bare
+    };
+    modes = '{CACHE_MISS, CACHE_DEEPEST};
+    cache_latency_min = 3;
+    read_latency_min = 3;
+    foreach (walked_contexts[i]) begin
+      foreach (modes[m]) begin
+        for (int step = 0; step < 64; step++) begin
+          bit any;
+          any = 0;
+          for (int answered = 0; answered < 2; answered++) begin
+            bit ran;
+            restart_case(walked_contexts[i], modes[m], step, answered[0],
+                         (step + answered) % (modes[m] == CACHE_MISS ? 3 : 2), coin(), ran);
+            any |= ran;
+          end
+          if (!any) break;
+        end
+      end
+    end
+    restart_stale_region(3);
+    $display(
+        "restart cases: vswc %0d/%0d gtlb %0d/%0d g read %0d/%0d vs read %0d/%0d, after the last read %0d",
+        restart_cover[STEP_VSWC][0], restart_cover[STEP_VSWC][1], restart_cover[STEP_GTLB][0],
+        restart_cover[STEP_GTLB][1], restart_cover[STEP_G_READ][0], restart_cover[STEP_G_READ][1],
+        restart_cover[STEP_VS_READ][0], restart_cover[STEP_VS_READ][1], restart_cover_last);
+    foreach (restart_cover[k, a]) begin
+      if (restart_cover[k][a] == 0)
+        fail($sformatf("no restart case at step %0d answered %0d", k, a));
+    end
+    if (restart_cover_last == 0) fail("no walk poisoned after its last read");
+  endtask
+
   // reset in the middle of traffic, then a walk in the first cycle after it
   task automatic test_reset();
     for (int round = 0; round < 6; round++) begin
@@ -2889,13 +3150,14 @@ module tb_walk;
         read_latency_max = 1;
         test_count();
       end
-      "sizes":  test_sizes(3);
-      "faults": test_faults(3);
+      "sizes":   test_sizes(3);
+      "faults":  test_faults(3);
       "axi_errors": begin
         read_error_pct = 60;
         test_sizes(2);
       end
-      "poison": test_poison(300, 3);
+      "poison":  test_poison(300, 3);
+      "restart": test_restart();
       "stress": begin
         read_error_pct = 10;
         test_stress(3000, 5, 1);
@@ -2911,8 +3173,8 @@ module tb_walk;
         cache_latency_max = 12;
         test_stress(1500, 5, 1);
       end
-      "reset":  test_reset();
-      default:  fail($sformatf("unknown test %s", test_name));
+      "reset":   test_reset();
+      default:   fail($sformatf("unknown test %s", test_name));
     endcase
 
     repeat (10) @(negedge clk);
