@@ -289,6 +289,11 @@ page-table memory. A poisoned walk that ends without another read answers
 with ``no_fill`` set and commits nothing, and a commit in progress stops when
 its walker is poisoned.
 
+Each walker counts the restarts of its walk, up to RESTART_LIMIT (2), and the
+count clears when the walker is freed. ``restart_hold_o`` is a register. It
+rises in the cycle after the restart that brings a count to the limit and
+stays high until the cycle in which no walker at the limit is busy any more.
+
 RAMs and flops
 --------------
 

@@ -28,6 +28,7 @@ module dkt_walk
   input  ctx_kill_t                  kill_i,
   input  va_probe_t                  va_probe_i,
   /* verilator lint_on UNUSEDSIGNAL */
+  output logic                       restart_hold_o,
 
   // axi read master
   output logic    ar_valid_o,
@@ -68,6 +69,8 @@ module dkt_walk
   output split_note_t split_o
 );
 
+  localparam int unsigned RESTART_W = $clog2(RESTART_LIMIT + 1);
+
   walker_key_t [NUM_WALKERS-1:0] key_q;
   walker_state_t [NUM_WALKERS-1:0] state_q;
   walker_resp_t [NUM_WALKERS-1:0] resp_q;
@@ -96,6 +99,13 @@ module dkt_walk
   logic [NUM_WALKERS-1:0] commit_d;
   logic [NUM_WALKERS-1:0] finished_q;
   logic [NUM_WALKERS-1:0] finished_d;
+  logic [NUM_WALKERS-1:0][RESTART_W-1:0] restarts_q;
+  logic [NUM_WALKERS-1:0][RESTART_W-1:0] restarts_d;
+  logic [NUM_WALKERS-1:0] at_limit;
+  logic [NUM_WALKERS-1:0] limit_reached;
+  logic [NUM_WALKERS-1:0] counted;
+  logic hold_d;
+  logic hold_q;
   logic ready_q;
 
   logic start_fire;
@@ -245,15 +255,35 @@ module dkt_walk
                  || (written && wb_next == NEXT_DONE && wb_state.fault_point == FAULT_AT_NONE
                      && !wb_state.skip_fill && !poisoned_q[w]);
 
+      // restarts of the walk, kept until the walker is freed
+      if (free_now[w]) begin
+        restarts_d[w] = '0;
+      end else if (restart[w] && restarts_q[w] != RESTART_W'(RESTART_LIMIT)) begin
+        restarts_d[w] = restarts_q[w] + 1'b1;
+      end else begin
+        restarts_d[w] = restarts_q[w];
+      end
+      at_limit[w] = restarts_d[w] == RESTART_W'(RESTART_LIMIT);
+
       // the first step of a walk records the epochs, so an earlier fence has nothing to undo
       poisoned_d[w] = busy_q[w] && !free_now[w]
                    && ((poisoned_q[w] && !(written && wb_begin)) || kill_hit[w] || probe_hit[w]);
     end
   end
 
+  // restart hold, registered at the edge of the restart that reaches the limit
+  dkt_any_match #(
+    .WIDTH(NUM_WALKERS)
+  ) u_hold_any (
+    .in_i (at_limit),
+    .any_o(hold_d)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
+      restarts_q <= '0;
+      hold_q <= 1'b0;
       busy_q <= '0;
       poisoned_q <= '0;
       event_q <= '0;
@@ -268,6 +298,8 @@ module dkt_walk
       finished_q <= '0;
     end else begin
       ready_q <= 1'b1;
+      restarts_q <= restarts_d;
+      hold_q <= hold_d;
       busy_q <= busy_d;
       poisoned_q <= poisoned_d;
       event_q <= event_d;
@@ -490,6 +522,7 @@ module dkt_walk
   // walker status
   assign walker_free_o = ~busy_q;
   assign walker_attach_ok_o = busy_q & ~poisoned_q;
+  assign restart_hold_o = hold_q;
 
   always_comb begin
     for (int w = 0; w < NUM_WALKERS; w++) begin
@@ -523,6 +556,18 @@ module dkt_walk
   `DKT_ASSERT(NoCommitFromPoisoned,
               wb_valid && wb_next == NEXT_DONE && poisoned_q[wb_walker] |-> !commit_d[wb_walker])
   `DKT_ASSERT(DoneHeld, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
+
+  // restart counts
+  always_comb begin
+    for (int w = 0; w < NUM_WALKERS; w++) begin
+      limit_reached[w] = restarts_q[w] == RESTART_W'(RESTART_LIMIT);
+      counted[w] = restarts_q[w] != '0;
+    end
+  end
+
+  `DKT_ASSERT(HoldMatchesCounts, restart_hold_o == (limit_reached != '0))
+  `DKT_ASSERT(CountsOnlyWhenBusy, (counted & ~busy_q) == '0)
+  `DKT_ASSERT_KNOWN(HoldKnown, restart_hold_o)
 
   for (genvar w = 0; w < NUM_WALKERS; w++) begin : g_walker_check
     `DKT_ASSERT_ONEHOT0(OneStepAtATime, {

@@ -230,6 +230,7 @@ module tb_walk;
   l2_fill_t l2_fill;
   logic split_valid;
   split_note_t split;
+  logic restart_hold;
 
   dkt_walk u_dut (
     .clk_i             (clk),
@@ -248,6 +249,7 @@ module tb_walk;
     .ctx_state_i       (ctx_state),
     .kill_i            (kill),
     .va_probe_i        (va_probe),
+    .restart_hold_o    (restart_hold),
     .ar_valid_o        (ar_valid),
     .ar_ready_i        (ar_ready),
     .ar_o              (ar),
@@ -330,6 +332,8 @@ module tb_walk;
   obs_e request_kinds[NW][$];
   int restarts_of[NW];
   int wide_gpa_faults;
+  longint answer_cycle_of[NW];
+  longint free_cycle_of[NW];
   int fills_of[NW];
   walk_result_t result_of[NW];
   int walks_done;
@@ -1140,6 +1144,7 @@ module tb_walk;
         a.cycle = cycle;
         answer_q[int'(r_beat.id)].push_back(a);
         answers_of[int'(r_beat.id)]++;
+        answer_cycle_of[int'(r_beat.id)] = cycle;
       end
     end
   end
@@ -1550,6 +1555,7 @@ module tb_walk;
       end
       for (int w = 0; w < NW; w++) begin
         if (walker_free[w] && !free_previous[w] && walk_active[w]) free_q[w].push_back(cycle);
+        if (walker_free[w] && !free_previous[w]) free_cycle_of[w] = cycle;
       end
 
       // a clear wins over a fill on the same edge
@@ -3069,6 +3075,135 @@ module tb_walk;
     if (restart_cover_last == 0) fail("no walk poisoned after its last read");
   endtask
 
+  // restart hold: walks poisoned while a read is outstanding, so each restart is the cycle of
+  // the beat it discards, and the hold is checked in every cycle against those restarts
+  bit hold_at[longint];
+  bit hold_logging;
+  semaphore fence_lock = new(1);
+
+  always @(posedge clk) begin
+    if (rst_n && hold_logging) hold_at[cycle] = restart_hold;
+    if (rst_n && restart_hold && walker_free == '1) fail("restart hold with every walker free");
+  end
+
+  task automatic poison_reads(int w, int ctx, int poisons, output longint limit_cycle);
+    limit_cycle = -1;
+    for (int i = 0; i < poisons; i++) begin
+      int target;
+      int answered;
+      target = reads_of[w] + 1 + $urandom_range(0, 3);
+      while (reads_of[w] < target) begin
+        if (!walk_active[w]) begin
+          fail($sformatf("walker %0d ended before poison %0d", w, i));
+          return;
+        end
+        @(negedge clk);
+      end
+      answered = answers_of[w];
+      fence_lock.get();
+      kill_now('0, ctx_bit(ctx), 0);
+      fence_lock.put();
+      while (answers_of[w] == answered) @(negedge clk);
+      if (i == RESTART_LIMIT - 1) limit_cycle = answer_cycle_of[w] + 1;
+    end
+  endtask
+
+  task automatic restart_limit_round(int first_poisons, int second_poisons, int first_walker,
+                                     int second_walker);
+    int ctxs[2];
+    int walkers[2];
+    int poisons[2];
+    longint limit_cycle[2];
+    longint begin_cycle;
+    longint end_cycle;
+    int high_cycles;
+    int mismatches;
+    ctxs = '{ctx_sv48_sv48x4, ctx_sv39_sv39x4};
+    walkers = '{first_walker, second_walker};
+    poisons = '{first_poisons, second_poisons};
+    hold_at.delete();
+    hold_logging = 1;
+    begin_cycle  = cycle;
+    foreach (ctxs[k]) begin
+      logic [VPN_W-1:0] vpn;
+      limit_cycle[k] = -1;
+      if (poisons[k] < 0) continue;
+      if (!map_page(ctxs[k], SZ_4K, SZ_4K, vpn)) $fatal(1, "no room for a mapping");
+      launch(ctxs[k], vpn, walkers[k]);
+    end
+    fork
+      if (poisons[0] > 0) poison_reads(walkers[0], ctxs[0], poisons[0], limit_cycle[0]);
+      if (poisons[1] > 0) poison_reads(walkers[1], ctxs[1], poisons[1], limit_cycle[1]);
+    join
+    wait_idle();
+    end_cycle = cycle;
+    hold_logging = 0;
+
+    foreach (ctxs[k]) begin
+      if (poisons[k] >= 0 && restarts_of[walkers[k]] != poisons[k]) begin
+        fail($sformatf(
+             "walker %0d restarted %0d times for %0d poisons",
+             walkers[k],
+             restarts_of[walkers[k]],
+             poisons[k]
+             ));
+      end
+    end
+    high_cycles = 0;
+    mismatches  = 0;
+    for (longint c = begin_cycle + 1; c < end_cycle; c++) begin
+      bit expected;
+      expected = 0;
+      foreach (ctxs[k]) begin
+        if (limit_cycle[k] >= 0 && c >= limit_cycle[k] && c < free_cycle_of[walkers[k]])
+          expected = 1;
+      end
+      if (!hold_at.exists(c)) continue;
+      high_cycles += int'(hold_at[c]);
+      if (hold_at[c] != expected && mismatches++ < 5) begin
+        fail($sformatf(
+             "restart hold %0d in cycle %0d, expected %0d (limits %0d %0d, free %0d %0d)",
+             hold_at[c],
+             c,
+             expected,
+             limit_cycle[0],
+             limit_cycle[1],
+             free_cycle_of[walkers[0]],
+             free_cycle_of[walkers[1]]
+             ));
+      end
+    end
+    $display("restart hold round %0d/%0d poisons: high for %0d cycles", first_poisons,
+             second_poisons, high_cycles);
+  endtask
+
+  task automatic test_restart_limit();
+    int first;
+    int second;
+    vswc_mode = CACHE_MISS;
+    gtlb_mode = CACHE_MISS;
+    read_latency_min = 4;
+    read_latency_max = 10;
+    first = $urandom_range(0, NW - 1);
+    second = (first + 1 + $urandom_range(0, NW - 2)) % NW;
+
+    // below, at and past the limit, then the same walker again with a cleared count
+    restart_limit_round(RESTART_LIMIT - 1, -1, first, second);
+    restart_limit_round(RESTART_LIMIT, -1, first, second);
+    restart_limit_round(0, -1, first, second);
+    restart_limit_round(RESTART_LIMIT + 2, -1, first, second);
+    restart_limit_round(RESTART_LIMIT - 1, -1, first, second);
+
+    // two walks at once, each keeping the hold up until it ends
+    restart_limit_round(RESTART_LIMIT, RESTART_LIMIT, first, second);
+    restart_limit_round(RESTART_LIMIT + 1, RESTART_LIMIT - 1, first, second);
+    restart_limit_round(RESTART_LIMIT - 1, RESTART_LIMIT + 1, first, second);
+    for (int round = 0; round < 6; round++) begin
+      restart_limit_round($urandom_range(0, RESTART_LIMIT + 2), $urandom_range(0, RESTART_LIMIT + 2
+                          ), first, second);
+    end
+  endtask
+
   // reset in the middle of traffic, then a walk in the first cycle after it
   task automatic test_reset();
     for (int round = 0; round < 6; round++) begin
@@ -3150,14 +3285,15 @@ module tb_walk;
         read_latency_max = 1;
         test_count();
       end
-      "sizes":   test_sizes(3);
-      "faults":  test_faults(3);
+      "sizes": test_sizes(3);
+      "faults": test_faults(3);
       "axi_errors": begin
         read_error_pct = 60;
         test_sizes(2);
       end
-      "poison":  test_poison(300, 3);
+      "poison": test_poison(300, 3);
       "restart": test_restart();
+      "restart_limit": test_restart_limit();
       "stress": begin
         read_error_pct = 10;
         test_stress(3000, 5, 1);
@@ -3173,8 +3309,8 @@ module tb_walk;
         cache_latency_max = 12;
         test_stress(1500, 5, 1);
       end
-      "reset":   test_reset();
-      default:   fail($sformatf("unknown test %s", test_name));
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
     endcase
 
     repeat (10) @(negedge clk);
