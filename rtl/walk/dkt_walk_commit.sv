@@ -281,6 +281,11 @@ module dkt_walk_commit
   `DKT_ASSERT(
       NoFillFromPoisoned,
       (vswc_fill_valid_o || gtlb_fill_valid_o || gwc_fill_valid_o || l2_fill_valid_o) |-> !poisoned_i[walker_q])
+  // an abort may withdraw a fill, but no payload changes while it waits for ready
+  `DKT_ASSERT(VswcFillHeld, vswc_fill_valid_o && !vswc_fill_ready_i |=> $stable(vswc_fill_o))
+  `DKT_ASSERT(GtlbFillHeld, gtlb_fill_valid_o && !gtlb_fill_ready_i |=> $stable(gtlb_fill_o))
+  `DKT_ASSERT(GwcFillHeld, gwc_fill_valid_o && !gwc_fill_ready_i |=> $stable(gwc_fill_o))
+  `DKT_ASSERT(L2FillHeld, l2_fill_valid_o && !l2_fill_ready_i |=> $stable(l2_fill_o))
   `DKT_ASSERT(FillsOnlyWhileCommitting,
               (vswc_pending_q || gtlb_pending_q || gwc_pending_q) |-> phase_q == COMMIT_RECORD)
   `DKT_ASSERT(L2OnlyAtEnd, l2_pending_q |-> phase_q == COMMIT_L2)
