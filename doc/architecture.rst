@@ -48,7 +48,9 @@ Units
        in dkt_pte_pkg, used by dkt_walk and dkt_l1.
    * - dkt_vswc, dkt_gtlb
      - VS walk cache (64 entries in flops), G-stage TLB (128 sets by 4 ways on
-       single-port SRAM) and G walk cache (32 entries in flops).
+       single-port SRAM) and G walk cache (32 entries in flops). Both walk
+       caches keep their entries in dkt_wc_array, which holds the valid bits,
+       applies clears, places fills and picks the deepest matching level.
    * - dkt_scrub
      - Sweep sequencing over the L2 banks and the G-TLB, snapshot and floor
        update.
@@ -222,6 +224,27 @@ the non-global entries of that V (its global ones too when the VMID changes),
 so the array only ever holds entries of the slice's two current contexts and
 kills and probes are decoded per register rather than per entry.
 
+A miss slot that a kill or probe marks while its lookup is outstanding, or
+while it holds a result that is not yet on the core port, drops that result
+(when it arrives, or at once when it is already held) and sends a new L2
+request, because the result may carry the translation that the fence removed.
+A result that arrives in the cycle of the kill counts as covered. Secondaries
+of the slot wait for the new lookup. A result already on the port stays there
+until the core takes it. The new lookup is handshaken after the kill edge, so
+the slot's no-fill bit is cleared when the result is dropped.
+
+dkt_sdn raises ``drain_req`` in the cycle whose closing edge applies a fence's
+kill or probe. Each slice answers every drain with one ``drain_done`` pulse, in
+request order, once the core has taken the response that was on its port at
+that edge and the hit that the second stage held just after it. A slice that
+holds neither answers in the next cycle. A take and the pulse it releases can
+fall in the same cycle. Up to DRAIN_DEPTH (16) drains can be outstanding.
+
+A refill offered in a cycle with an address probe waits one cycle, because the
+probe uses the array's second compare port, and it is dropped when the next
+cycle has a probe too. A kill or probe of its context in the waiting cycle
+drops it as well.
+
 Fence pipeline
 --------------
 
@@ -323,9 +346,47 @@ epoch advances, and a fence on a register whose used bit is clear kills and
 poisons without advancing. An advance that would make the epoch equal to its
 floor blocks the fence. dkt_scrub copies every epoch into its snapshot when a
 sweep starts and loads every floor from it when the sweep ends, about 256
-cycles later when the arrays are idle. The scrubber turns urgent, and takes
-bank cycles ahead of lookups, while any window is half used or an eviction
-waits.
+cycles later when the arrays are idle.
+
+Scrubber
+--------
+
+dkt_scrub sweeps the four L2 banks and the G-TLB in parallel and offers each
+array one set at a time. It turns urgent while any epoch window is half used
+or an eviction waits, which covers every fence parked on a floor. Each L2
+bank and the G-TLB give every cycle of their RAM to one requester, in the
+order below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Order
+     - Requester
+   * - 1
+     - A fill that has waited AGE_LIMIT (8) cycles, if the guard is open.
+   * - 2
+     - An urgent scrub set that has waited 8 cycles, if the guard is open.
+   * - 3
+     - A lookup that has waited 8 cycles, if the guard is open. Aged lookups
+       of several slices take turns.
+   * - 4
+     - The oldest probe.
+   * - 5
+     - A fill, reading its set or writing its way.
+   * - 6
+     - A scrub set, if the scrubber is urgent or no lookup wants the RAM.
+   * - 7
+     - A lookup.
+
+The guard closes for the cycle after every aged grant, so probes keep at
+least half of the RAM cycles. While ``scrub_urgent`` is high, a set offered to
+an array waits at most 11 cycles before it is accepted: 8 cycles of aging, a
+closed guard cycle, one aged fill and a second closed guard cycle. An urgent
+sweep of 128 sets therefore takes at most 128 x 12 + SCRUB_LATENCY + 1 cycles
+from ``sweep_start`` to ``sweep_done``, whatever the lookup, fill and probe
+traffic. An aged scrub set can hold the
+aged lookups back by one grant and one closed guard cycle.
 
 Budgets
 -------

@@ -112,12 +112,46 @@ package tb_pkg;
     input int version
   );
   import "DPI-C" function int dkt_dpi_fence(input request_bits_t request);
+  import "DPI-C" function int dkt_dpi_fence_issue(
+    input int instance_index,
+    input request_bits_t request,
+    input longint cycle
+  );
+  import "DPI-C" function int dkt_dpi_covers(
+    input request_bits_t request,
+    input longint addr,
+    input longint value
+  );
+  import "DPI-C" function void dkt_dpi_fence_answer(
+    input int fence,
+    input longint cycle
+  );
+  import "DPI-C" function int dkt_dpi_fence_count();
+  import "DPI-C" function int dkt_dpi_target(
+    input int index,
+    output int space,
+    output int g_space,
+    output longint va
+  );
+  import "DPI-C" function int dkt_dpi_target_count();
+  import "DPI-C" function int dkt_dpi_uncovered();
+  import "DPI-C" function int dkt_dpi_covering_fence(input int version);
+  import "DPI-C" function int dkt_dpi_check(
+    input int instance_index,
+    input request_bits_t request,
+    input longint accept,
+    input longint answer,
+    input response_bits_t seen,
+    output response_bits_t expected,
+    output int version
+  );
   import "DPI-C" function int dkt_model_self_test();
   import "DPI-C" function int dkt_dpi_build_world(
     input int vms,
     input int maps_per_space,
     input int pages_per_map
   );
+  import "DPI-C" function int dkt_dpi_corrupt_tables(output int entries);
   import "DPI-C" function void dkt_dpi_random_request(
     input int core,
     output request_bits_t bits
@@ -132,6 +166,7 @@ package tb_pkg;
   `include "tb_directed_tests.svh"
   `include "tb_traffic_tests.svh"
   `include "tb_measure_tests.svh"
+  `include "tb_fence_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -163,6 +198,22 @@ package tb_pkg;
         tb_reset_test test = new(env);
         return test;
       end
+      "reset_walks": begin
+        tb_reset_walks_test test = new(env);
+        return test;
+      end
+      "same_page": begin
+        tb_same_page_test test = new(env);
+        return test;
+      end
+      "asid_zero": begin
+        tb_asid_zero_test test = new(env);
+        return test;
+      end
+      "epoch_wrap": begin
+        tb_epoch_wrap_test test = new(env);
+        return test;
+      end
       "l1_hit_rate": begin
         tb_l1_hit_rate_test test = new(env);
         return test;
@@ -173,6 +224,42 @@ package tb_pkg;
       end
       "walk_reads": begin
         tb_walk_reads_test test = new(env);
+        return test;
+      end
+      "fence_take_effect": begin
+        tb_fence_take_effect_test test = new(env);
+        return test;
+      end
+      "fence_sweep": begin
+        tb_fence_sweep_test test = new(env);
+        return test;
+      end
+      "fence_burst": begin
+        tb_fence_burst_test test = new(env);
+        return test;
+      end
+      "fence_all_cores": begin
+        tb_fence_all_cores_test test = new(env);
+        return test;
+      end
+      "fence_split": begin
+        tb_fence_split_test test = new(env);
+        return test;
+      end
+      "fence_poison": begin
+        tb_fence_poison_test test = new(env);
+        return test;
+      end
+      "fence_corners": begin
+        tb_fence_corners_test test = new(env);
+        return test;
+      end
+      "fence_stream": begin
+        tb_fence_stream_test test = new(env);
+        return test;
+      end
+      "fence_random": begin
+        tb_fence_random_test test = new(env);
         return test;
       end
       default: return null;

@@ -54,12 +54,18 @@ class tb_item;
   longint accept_cycle;
   longint valid_cycle;
   longint stall_mark;
+  longint port_stall_mark;
+  longint port_stalls;
   int version_low;
   bit late_reported;
   bit has_intent;
   resp_status_e intent;
   bit answered;
   core_resp_t resp;
+  longint answer_cycle;
+  longint not_before;
+  int fence_id;
+  int seen_version;
 
   function new(core_req_t request, string label);
     req = request;
@@ -68,12 +74,18 @@ class tb_item;
     accept_cycle = -1;
     valid_cycle = -1;
     stall_mark = 0;
+    port_stall_mark = 0;
+    port_stalls = 0;
     version_low = 0;
     late_reported = 1'b0;
     has_intent = 1'b0;
     intent = RESP_OK;
     answered = 1'b0;
     resp = '0;
+    answer_cycle = -1;
+    not_before = -1;
+    fence_id = -1;
+    seen_version = -1;
   endfunction
 
   function void expect_status(resp_status_e status);
@@ -98,6 +110,7 @@ function automatic request_bits_t pack_request(core_req_t req);
   bits[217] = req.sum;
   bits[218] = req.mxr;
   bits[219] = req.vmxr;
+  bits[220] = req.broadcast;
   return bits;
 endfunction
 
@@ -117,7 +130,35 @@ function automatic core_req_t unpack_request(request_bits_t bits);
   req.sum = bits[217];
   req.mxr = bits[218];
   req.vmxr = bits[219];
+  req.broadcast = bits[220];
   return req;
+endfunction
+
+function automatic response_bits_t pack_response(core_resp_t resp);
+  response_bits_t bits = '0;
+  bits[63:0] = 64'(resp.ppn);
+  bits[127:64] = resp.gpa;
+  bits[129:128] = resp.status;
+  bits[134:130] = resp.cause;
+  bits[137:135] = resp.size;
+  bits[141:138] = resp.perm;
+  bits[143:142] = resp.pbmt;
+  bits[144] = resp.implicit_access;
+  return bits;
+endfunction
+
+function automatic core_resp_t unpack_response(response_bits_t bits, logic [REQ_ID_W-1:0] id);
+  core_resp_t resp = '0;
+  resp.id = id;
+  resp.ppn = bits[PPN_W-1:0];
+  resp.gpa = bits[127:64];
+  resp.status = resp_status_e'(bits[129:128]);
+  resp.cause = bits[134:130];
+  resp.size = page_size_e'(bits[137:135]);
+  resp.perm = bits[141:138];
+  resp.pbmt = bits[143:142];
+  resp.implicit_access = bits[144];
+  return resp;
 endfunction
 
 // expected response at one table version, and the references of a cold walk
@@ -169,3 +210,43 @@ function automatic string describe_response(core_resp_t resp);
       resp.implicit_access
   );
 endfunction
+
+// counts from the monitors bound to unit ports
+class tb_probe;
+  static longint l2_lookups[NUM_CORES];
+  static longint forced_walks[NUM_CORES];
+  static longint blocked_fences = 0;
+  static longint vs_steps[VMID_ENTRIES];
+  static longint g_steps[VMID_ENTRIES];
+  static longint vs_wraps[VMID_ENTRIES];
+  static longint g_wraps[VMID_ENTRIES];
+  static longint odd_steps = 0;
+
+  static function void l2_lookup(int core, logic force_walk);
+    l2_lookups[core]++;
+    if (force_walk) forced_walks[core]++;
+  endfunction
+
+  static function void fence_blocked();
+    blocked_fences++;
+  endfunction
+
+  // an epoch moves by one, and passes from 255 to 0 on a wrap
+  static function void epoch_step(int vmid_idx, bit g_stage, logic [EPOCH_W-1:0] from,
+                                  logic [EPOCH_W-1:0] to);
+    if (to != EPOCH_W'(from + 1)) odd_steps++;
+    if (g_stage) begin
+      g_steps[vmid_idx]++;
+      if (to < from) g_wraps[vmid_idx]++;
+    end else begin
+      vs_steps[vmid_idx]++;
+      if (to < from) vs_wraps[vmid_idx]++;
+    end
+  endfunction
+
+  static function longint total_lookups();
+    longint sum = 0;
+    foreach (l2_lookups[c]) sum += l2_lookups[c];
+    return sum;
+  endfunction
+endclass
