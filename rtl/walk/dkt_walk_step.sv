@@ -150,15 +150,7 @@ module dkt_walk_step
 
     unique case (state.step)
       STEP_BEGIN: begin
-        next_state = '0;
-        next_state.vs_level = vs_root_level;
-        next_state.g_level = g_root_level;
-        next_state.vs_size = SIZE_512G;
-        next_state.vs_perm = '1;
-        next_state.g_size = SIZE_512G;
-        next_state.g_perm = '1;
-        next_state.fault_point = FAULT_AT_NONE;
-        next_state.fault_class = FAULT_PAGE;
+        next_state = begin_state(key);
         next_state.epoch.vs_epoch = ctx_state_i.vs_epoch[key.vmid_idx];
         next_state.epoch.ctx_epoch = ctx_state_i.ctx_epoch[key.ctx_idx];
         next_state.g_epoch = ctx_state_i.g_epoch[key.vmid_idx];
@@ -366,6 +358,8 @@ module dkt_walk_step
   `DKT_ASSERT(WalkerOncePerPipe,
               check_valid_q && decide_valid_q |-> check_walker_q != decide_walker_q)
   `DKT_ASSERT(LogNotFull, log_valid_o |-> decide_state_q.log_count < LOG_COUNT_W'(LOG_DEPTH))
+  `DKT_ASSERT(GFillGpaInRange,
+              log_valid_o && record.g_leaf |-> decide_state_q.gpa_ppn[PPN_W-1:GPPN_W] == '0)
   `DKT_ASSERT(NoReadAfterFault,
               wb_valid_o && next_state.fault_point != FAULT_AT_NONE |-> wb_next_o == NEXT_DONE)
   `DKT_ASSERT(
