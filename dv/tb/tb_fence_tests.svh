@@ -926,6 +926,7 @@ class tb_fence_corners_test extends tb_fence_base;
       tb_item next;
       int version;
       longint start;
+      bit refreshed;
       string name = $sformatf("2M refill, fence at offset %0d", offset);
 
       void'(send(0, fence(vs, OP_HFENCE_VVMA, 0, huge_va, 1), "clean-up"));
@@ -940,12 +941,18 @@ class tb_fence_corners_test extends tb_fence_base;
       fence_item = send_at(2, fence(vs, OP_HFENCE_VVMA, 0, huge_va + 64'h10_0000, 1), name,
                            start + longint'(offset));
       drain(name);
+
+      // the inner request may be looked up again after the fence, and its new walk may fill
+      refreshed = 1'b0;
+      foreach (env.read_addr[i])
+        if (env.read_addr[i] == leaf && env.read_cycle[i] >= fence_item.accept_cycle + 2)
+          refreshed = 1'b1;
       clear_reads();
       next = send(1, request(vs, huge_va + 64'h1f_f000, ACC_LOAD), {name, " other inner"});
       drain(name);
       if (is_old(next, version))
         tb_log::error($sformatf("%s: another inner page saw the old 2M leaf", name));
-      require_walk(next, leaf, name);
+      if (!refreshed) require_walk(next, leaf, name);
     end
   endtask
 
