@@ -458,17 +458,25 @@ package dkt_pkg;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 
   // shootdown tree flit
-  typedef enum logic [1:0] {
-    SDN_MSG_REQUEST = 2'd0,
-    SDN_MSG_APPLY = 2'd1,
-    SDN_MSG_ACK = 2'd2,
-    SDN_MSG_DONE = 2'd3
+  localparam int unsigned SDN_TAG_W = 4;
+  localparam int unsigned SDN_TAGS = 1 << SDN_TAG_W;
+  localparam int unsigned SDN_CLASS_REQUEST = 0;
+  localparam int unsigned SDN_CLASS_RESPONSE = 1;
+
+  typedef enum logic [2:0] {
+    SDN_MSG_REQUEST = 3'd0,
+    SDN_MSG_APPLY = 3'd1,
+    SDN_MSG_ACK = 3'd2,
+    SDN_MSG_DONE = 3'd3,
+    SDN_MSG_HOLD = 3'd4
   } sdn_msg_e;
+
+  localparam int unsigned SDN_USED_W = 3 + INST_W + SDN_TAG_W + 2 + 3 + VMID_W + ASID_W + GPPN_W + 1;
 
   typedef struct packed {
     sdn_msg_e msg;
     logic [INST_W-1:0] origin;
-    logic [3:0] tag;
+    logic [SDN_TAG_W-1:0] tag;
     req_op_e op;
     logic virt;
     logic rs1_x0;
@@ -476,7 +484,8 @@ package dkt_pkg;
     logic [VMID_W-1:0] vmid;
     logic [ASID_W-1:0] rs2;
     logic [GPPN_W-1:0] page;
-    logic [FLIT_W-2-INST_W-4-2-3-VMID_W-ASID_W-GPPN_W-1:0] reserved;
+    logic hold;
+    logic [FLIT_W-SDN_USED_W-1:0] reserved;
   } sdn_flit_t;
 
   typedef struct packed {

@@ -354,10 +354,14 @@ module dkt_top
     .urgent_o     (scrub_urgent)
   );
 
+  // drain and restart hold are tied off until dkt_l1 and dkt_walk drive them
+  logic sdn_drain_req;
+
   dkt_sdn u_sdn (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .strap_i           (strap_i),
+    .restart_hold_i    (1'b0),
     .fence_valid_i     (fence_valid),
     .fence_ready_o     (fence_ready),
     .fence_i           (fence),
@@ -373,6 +377,8 @@ module dkt_top
     .l2_probe_done_i   (l2_probe_done),
     .gtlb_probe_ready_i(gtlb_probe_ready),
     .gtlb_probe_done_i (gtlb_probe_done),
+    .drain_req_o       (sdn_drain_req),
+    .drain_done_i      ({NUM_CORES{sdn_drain_req}}),
     .up_tx_valid_o     (up_tx_valid_o),
     .up_tx_flit_o      (up_tx_flit_o),
     .up_tx_credit_i    (up_tx_credit_i),

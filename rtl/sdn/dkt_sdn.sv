@@ -6,6 +6,7 @@ module dkt_sdn
   input logic   clk_i,
   input logic   rst_ni,
   input strap_t strap_i,
+  input logic   restart_hold_i,
 
   // fences from the slices
   input  logic       [NUM_CORES-1:0]               fence_valid_i,
@@ -28,6 +29,10 @@ module dkt_sdn
   input logic gtlb_probe_ready_i,
   input logic gtlb_probe_done_i,
 
+  // responses formed before each applied fence
+  output logic                 drain_req_o,
+  input  logic [NUM_CORES-1:0] drain_done_i,
+
   // tree link toward the parent
   output logic                        up_tx_valid_o,
   output sdn_flit_t                   up_tx_flit_o,
@@ -45,23 +50,36 @@ module dkt_sdn
   output logic      [NUM_CHILDREN-1:0][SDN_CLASSES-1:0] down_rx_credit_o
 );
 
-  localparam int unsigned SOURCES = NUM_CORES + 1;
+  localparam int unsigned SOURCES = NUM_CORES + 2;
   localparam int unsigned RETRY_SOURCE = NUM_CORES;
+  localparam int unsigned TREE_SOURCE = NUM_CORES + 1;
   localparam int unsigned SOURCE_W = $clog2(SOURCES);
   localparam int unsigned PARK_DEPTH = 4;
   localparam int unsigned WAIT_DEPTH = 8;
   localparam int unsigned RETRY_GAP = 16;
   localparam int unsigned RETRY_GAP_W = $clog2(RETRY_GAP);
+  localparam int unsigned RING_DEPTH = 32;
+  localparam int unsigned RING_SLOT_W = $clog2(RING_DEPTH);
+  localparam int unsigned DRAIN_INDEX_W = $clog2(DRAIN_DEPTH);
+
+  // a core fence, an own broadcast fence (slot is its tag) or a tree apply (slot is its ring slot)
+  typedef enum logic [1:0] {
+    OWNER_LOCAL = 2'd0,
+    OWNER_OWN   = 2'd1,
+    OWNER_TREE  = 2'd2
+  } owner_kind_e;
 
   typedef struct packed {
-    logic [CORE_W-1:0] core;
-    fence_req_t fence;
-  } fence_entry_t;
-
-  typedef struct packed {
+    owner_kind_e kind;
     logic [CORE_W-1:0] core;
     logic [REQ_ID_W-1:0] id;
+    logic [RING_SLOT_W-1:0] slot;
   } fence_owner_t;
+
+  typedef struct packed {
+    fence_owner_t owner;
+    fence_req_t   fence;
+  } fence_entry_t;
 
   localparam int unsigned ENTRY_W = $bits(fence_entry_t);
   localparam int unsigned OWNER_W = $bits(fence_owner_t);
@@ -96,6 +114,14 @@ module dkt_sdn
     return cmd;
   endfunction
 
+  function automatic logic [NUM_CORES-1:0] broadcast_bits(fence_req_t [NUM_CORES-1:0] fences);
+    logic [NUM_CORES-1:0] bits;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      bits[core] = fences[core].broadcast;
+    end
+    return bits;
+  endfunction
+
   function automatic logic needs_l2_probe(fence_req_t fence);
     return fence.op != OP_HFENCE_GVMA && !fence.rs1_x0;
   endfunction
@@ -118,12 +144,12 @@ module dkt_sdn
   logic l2_wait_push;
   logic l2_wait_push_ready;
   logic l2_wait_valid;
-  fence_owner_t l2_wait_owner;
+  logic [DRAIN_INDEX_W-1:0] l2_wait_owner;
   logic [$clog2(WAIT_DEPTH+1)-1:0] l2_wait_count;
   logic g_wait_push;
   logic g_wait_push_ready;
   logic g_wait_valid;
-  fence_owner_t g_wait_owner;
+  logic [DRAIN_INDEX_W-1:0] g_wait_owner;
   logic [$clog2(WAIT_DEPTH+1)-1:0] g_wait_count;
 
   // fence pipeline
@@ -149,27 +175,52 @@ module dkt_sdn
   logic park_room;
   logic l2_room;
   logic g_room;
+  logic drain_room;
+  fence_owner_t [SOURCES-1:0] source_owner;
+
+  // tree side
+  logic hold;
+  logic tag_free;
+  logic [SDN_TAG_W-1:0] tag;
+  logic tree_valid;
+  fence_req_t tree_fence;
+  logic [RING_SLOT_W-1:0] tree_slot;
+  logic [$clog2(DRAIN_DEPTH+1)-1:0] drain_count;
 
   // the two fences in flight may both end up parked
   logic [1:0] in_flight;
   assign in_flight = {1'b0, stage1_valid_q} + {1'b0, stage2_valid_q};
   assign park_room = 32'(park_count) + 32'(in_flight) < PARK_DEPTH;
+  assign drain_room = 32'(drain_count) + 32'(in_flight) < DRAIN_DEPTH;
   assign l2_room = l2_probe_ready_i && 32'(l2_wait_count) + 32'(in_flight) < WAIT_DEPTH;
   assign g_room = gtlb_probe_ready_i && 32'(g_wait_count) + 32'(in_flight) < WAIT_DEPTH;
 
+  // new core fences wait while a walk is at its restart limit anywhere in the tree
   always_comb begin
     for (int source = 0; source < NUM_CORES; source++) begin
-      source_valid[source] = fence_valid_i[source];
+      source_valid[source] = fence_valid_i[source] && !hold
+          && (!fence_i[source].broadcast || tag_free);
       source_fence[source] = fence_i[source];
+      source_owner[source] = '{
+          kind: fence_i[source].broadcast ? OWNER_OWN : OWNER_LOCAL,
+          core: CORE_W'(source),
+          id: fence_i[source].id,
+          slot: fence_i[source].broadcast ? RING_SLOT_W'(tag) : '0
+      };
     end
     source_valid[RETRY_SOURCE] = park_valid && retry_wait_q == '0;
     source_fence[RETRY_SOURCE] = park_entry.fence;
+    source_owner[RETRY_SOURCE] = park_entry.owner;
+    source_valid[TREE_SOURCE]  = tree_valid;
+    source_fence[TREE_SOURCE]  = tree_fence;
+    source_owner[TREE_SOURCE]  = '{kind: OWNER_TREE, core: '0, id: '0, slot: tree_slot};
 
     for (int source = 0; source < SOURCES; source++) begin
       eligible[source] = source_valid[source]
           && (source == RETRY_SOURCE || park_room)
-          && (!needs_l2_probe(source_fence[source]) || l2_room)
-          && (!needs_g_probe(source_fence[source]) || g_room);
+          && drain_room
+          && (!needs_l2_probe(source_fence[source]) || l2_room) &&
+          (!needs_g_probe(source_fence[source]) || g_room);
     end
   end
 
@@ -188,6 +239,11 @@ module dkt_sdn
   assign fence_ready_o = grant[NUM_CORES-1:0];
   assign park_pop = grant[RETRY_SOURCE];
 
+  logic bcast_grant;
+  logic tree_pop;
+  assign bcast_grant = (grant[NUM_CORES-1:0] & broadcast_bits(fence_i)) != '0;
+  assign tree_pop = grant[TREE_SOURCE];
+
   // stage 1: decode, cams searched in dkt_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,8 +256,7 @@ module dkt_sdn
       stage1_valid_q <= grant_found;
       if (grant_found) begin
         stage1_entry_q.fence <= source_fence[grant_index];
-        stage1_entry_q.core  <= grant_index == SOURCE_W'(RETRY_SOURCE) ?
-            park_entry.core : grant_index[CORE_W-1:0];
+        stage1_entry_q.owner <= source_owner[grant_index];
         stage1_cmd_q         <= decode(source_fence[grant_index]);
       end
       stage2_valid_q <= stage1_valid_q;
@@ -215,10 +270,15 @@ module dkt_sdn
   assign cmd_o = stage1_cmd_q;
 
   // stage 2: applied, parked, or waiting for probes
+  logic apply;
+  logic [DRAIN_INDEX_W-1:0] drain_index;
+
+  assign apply = stage2_valid_q && !cmd_blocked_i;
+  assign drain_req_o = apply;
   assign park_push = stage2_valid_q && cmd_blocked_i;
   assign park_push_entry = stage2_entry_q;
-  assign l2_wait_push = stage2_valid_q && !cmd_blocked_i && va_probe_valid_i;
-  assign g_wait_push = stage2_valid_q && !cmd_blocked_i && gpa_probe_valid_i;
+  assign l2_wait_push = apply && va_probe_valid_i;
+  assign g_wait_push = apply && gpa_probe_valid_i;
 
   dkt_fifo #(
     .WIDTH(ENTRY_W),
@@ -237,7 +297,7 @@ module dkt_sdn
   );
 
   dkt_fifo #(
-    .WIDTH(OWNER_W),
+    .WIDTH(DRAIN_INDEX_W),
     .DEPTH(WAIT_DEPTH)
   ) u_l2_wait (
     .clk_i      (clk_i),
@@ -245,7 +305,7 @@ module dkt_sdn
     .flush_i    (1'b0),
     .in_valid_i (l2_wait_push),
     .in_ready_o (l2_wait_push_ready),
-    .in_data_i  ({stage2_entry_q.core, stage2_entry_q.fence.id}),
+    .in_data_i  (drain_index),
     .out_valid_o(l2_wait_valid),
     .out_ready_i(l2_probe_done_i),
     .out_data_o (l2_wait_owner),
@@ -253,7 +313,7 @@ module dkt_sdn
   );
 
   dkt_fifo #(
-    .WIDTH(OWNER_W),
+    .WIDTH(DRAIN_INDEX_W),
     .DEPTH(WAIT_DEPTH)
   ) u_g_wait (
     .clk_i      (clk_i),
@@ -261,7 +321,7 @@ module dkt_sdn
     .flush_i    (1'b0),
     .in_valid_i (g_wait_push),
     .in_ready_o (g_wait_push_ready),
-    .in_data_i  ({stage2_entry_q.core, stage2_entry_q.fence.id}),
+    .in_data_i  (drain_index),
     .out_valid_o(g_wait_valid),
     .out_ready_i(gtlb_probe_done_i),
     .out_data_o (g_wait_owner),
@@ -286,7 +346,83 @@ module dkt_sdn
     end
   end
 
-  // completion, one response per core and cycle
+  // probe completion, in order per array
+  logic [DRAIN_DEPTH-1:0] probe_mark;
+
+  always_comb begin
+    probe_mark = '0;
+    if (l2_probe_done_i && l2_wait_valid) begin
+      probe_mark[l2_wait_owner] = 1'b1;
+    end
+    if (gtlb_probe_done_i && g_wait_valid) begin
+      probe_mark[g_wait_owner] = 1'b1;
+    end
+  end
+
+  // an applied fence completes once every slice has drained it and its probes are done
+  logic report;
+  fence_owner_t report_owner;
+
+  dkt_sdn_drain #(
+    .OWNER_W(OWNER_W)
+  ) u_drain (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alloc_i       (apply),
+    .alloc_owner_i (stage2_entry_q.owner),
+    .alloc_probe_i (va_probe_valid_i || gpa_probe_valid_i),
+    .alloc_index_o (drain_index),
+    .count_o       (drain_count),
+    .probe_done_i  (probe_mark),
+    .drain_done_i  (drain_done_i),
+    .report_o      (report),
+    .report_owner_o(report_owner)
+  );
+
+  // tree protocol
+  logic answer;
+  logic [CORE_W-1:0] answer_core;
+  logic [REQ_ID_W-1:0] answer_id;
+
+  dkt_sdn_tree #(
+    .RING_DEPTH(RING_DEPTH)
+  ) u_tree (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .strap_i          (strap_i),
+    .restart_hold_i   (restart_hold_i),
+    .bcast_valid_i    (bcast_grant),
+    .bcast_core_i     (grant_index[CORE_W-1:0]),
+    .bcast_fence_i    (source_fence[grant_index]),
+    .tag_free_o       (tag_free),
+    .tag_o            (tag),
+    .apply_valid_o    (tree_valid),
+    .apply_pop_i      (tree_pop),
+    .apply_fence_o    (tree_fence),
+    .apply_slot_o     (tree_slot),
+    .local_done_i     (report && report_owner.kind == OWNER_TREE),
+    .local_done_slot_i(report_owner.slot),
+    .own_done_i       (report && report_owner.kind == OWNER_OWN),
+    .own_done_tag_i   (report_owner.slot[SDN_TAG_W-1:0]),
+    .answer_o         (answer),
+    .answer_core_o    (answer_core),
+    .answer_id_o      (answer_id),
+    .hold_o           (hold),
+    .up_tx_valid_o    (up_tx_valid_o),
+    .up_tx_flit_o     (up_tx_flit_o),
+    .up_tx_credit_i   (up_tx_credit_i),
+    .up_rx_valid_i    (up_rx_valid_i),
+    .up_rx_flit_i     (up_rx_flit_i),
+    .up_rx_credit_o   (up_rx_credit_o),
+    .down_tx_valid_o  (down_tx_valid_o),
+    .down_tx_flit_o   (down_tx_flit_o),
+    .down_tx_credit_i (down_tx_credit_i),
+    .down_rx_valid_i  (down_rx_valid_i),
+    .down_rx_flit_i   (down_rx_flit_i),
+    .down_rx_credit_o (down_rx_credit_o)
+  );
+
+  // fence responses, one per core and cycle
   logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] done_grant;
   logic [NUM_CORES-1:0][REQ_ID_W-1:0] done_index;
   logic [NUM_CORES-1:0] done_found;
@@ -307,14 +443,11 @@ module dkt_sdn
     for (int core = 0; core < NUM_CORES; core++) begin
       done_pending_d[core] = done_pending_d[core] & ~done_grant[core];
     end
-    if (stage2_valid_q && !cmd_blocked_i && !va_probe_valid_i && !gpa_probe_valid_i) begin
-      done_pending_d[stage2_entry_q.core][stage2_entry_q.fence.id] = 1'b1;
+    if (report && report_owner.kind == OWNER_LOCAL) begin
+      done_pending_d[report_owner.core][report_owner.id] = 1'b1;
     end
-    if (l2_probe_done_i && l2_wait_valid) begin
-      done_pending_d[l2_wait_owner.core][l2_wait_owner.id] = 1'b1;
-    end
-    if (gtlb_probe_done_i && g_wait_valid) begin
-      done_pending_d[g_wait_owner.core][g_wait_owner.id] = 1'b1;
+    if (answer) begin
+      done_pending_d[answer_core][answer_id] = 1'b1;
     end
   end
 
@@ -329,17 +462,8 @@ module dkt_sdn
   assign fence_done_o = done_found;
   assign fence_done_id_o = done_index;
 
-  // tree links stay idle until the tree protocol is built
-  assign up_tx_valid_o = 1'b0;
-  assign up_tx_flit_o = '0;
-  assign up_rx_credit_o = '0;
-  assign down_tx_valid_o = '0;
-  assign down_tx_flit_o = '0;
-  assign down_rx_credit_o = '0;
-
-  logic unused_tree;
-  assign unused_tree = ^{strap_i, up_tx_credit_i, up_rx_valid_i, up_rx_flit_i, down_tx_credit_i,
-                         down_rx_valid_i, down_rx_flit_i, cmd_status_valid_i};
+  logic unused;
+  assign unused = ^{cmd_status_valid_i};
 
   `DKT_ASSERT(StatusWithStage2, stage2_valid_q == cmd_status_valid_i)
   `DKT_ASSERT(ParkNeverOverflows, !park_push || park_push_ready)
@@ -349,6 +473,14 @@ module dkt_sdn
   `DKT_ASSERT(GDoneHasOwner, !gtlb_probe_done_i || g_wait_valid)
   `DKT_ASSERT(OneProbeKind, !(va_probe_valid_i && gpa_probe_valid_i))
   `DKT_ASSERT(OneGrant, $onehot0(grant))
+  `DKT_ASSERT(HeldCoresNotGranted, !hold || grant[NUM_CORES-1:0] == '0)
+  `DKT_ASSERT(
+      LocalDoneNotPending,
+      !(report && report_owner.kind == OWNER_LOCAL) || !done_pending_q[report_owner.core][report_owner.id])
+  `DKT_ASSERT(AnswerNotPending, !answer || !done_pending_q[answer_core][answer_id])
+  `DKT_ASSERT(
+      AnswerAndLocalDiffer,
+      !(answer && report && report_owner.kind == OWNER_LOCAL && report_owner.core == answer_core && report_owner.id == answer_id))
   `DKT_ASSERT_KNOWN(DoneKnown, fence_done_o)
   `DKT_ASSERT_KNOWN(ReadyKnown, fence_ready_o)
 
