@@ -1,0 +1,6 @@
++incdir+rtl/lib
+-f rtl/lib/dkt_lib.f
+rtl/dkt_pkg.sv
+-f rtl/sdn/dkt_sdn.f
+dv/unit/sdn/tb_sdn.vlt
+dv/unit/sdn/tb_sdn.sv
