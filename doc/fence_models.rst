@@ -1,9 +1,9 @@
 Fence protocol models
 =====================
 
-The fence, in-flight walk and fill protocol is checked with two Murphi models before the RTL of dkt_sdn is written. The message model (``dv/rumur/dkt_fence_msgs.m``) follows fences, walks, fills and responses across two instances joined by the shootdown link. The pipeline model (``dv/rumur/dkt_fence_pipe.m``) follows one instance cycle by cycle, with the epoch register, the scrubber, one L2 bank, the L1 refill path, a walker commit and the fence unit. Each model is the smallest configuration at which the requests of interest collide.
+The fence, in-flight walk and fill protocol is checked with four Murphi models. The message model (``dv/rumur/dkt_fence_msgs.m``) follows fences, walks, fills and responses across two instances joined by the shootdown link. The pipeline model (``dv/rumur/dkt_fence_pipe.m``) follows one instance cycle by cycle, with the epoch register, the scrubber, one L2 bank, the L1 refill path, a walker commit and the fence unit. The tree model (``dv/rumur/dkt_sdn_tree.m``) follows the shootdown tree protocol as dkt_sdn builds it, across three instances. The hold model (``dv/rumur/dkt_sdn_hold.m``) follows the restart hold across the four-instance tree. Each model is the smallest configuration at which the requests of interest collide.
 
-``dv/rumur/run.sh`` generates each verifier with rumur, compiles it with ``gcc -O2 -mcx16``, and runs it with a limit of five minutes. A model that does not build, does not finish, or reports an error fails the run. Idle fields are undefined so that they do not multiply the state space.
+``make model`` (``scripts/model``) generates each verifier with rumur, compiles it with ``gcc -O2 -mcx16``, and runs it with a limit of five minutes. A model that does not build, does not finish, or reports an error fails the run. Idle fields are undefined so that they do not multiply the state space.
 
 Results
 -------
@@ -96,6 +96,46 @@ The model checks the following.
 
 The pipeline model leaves out a second context register, the other page sizes and banks, more than one lookup, walker or fence source, the tree, the G-TLB and the full 8-cycle age guard. With a second context and address fences to a second set the model ran past five minutes.
 
+Tree model
+----------
+
+The root (instance 0) has two children (1 and 2), and each instance has its core, the own-request queue, the apply buffer, the ring of applies, the drain queue of its fence unit and one slice. The model follows dkt_sdn message by message. A broadcast fence takes effect at its origin when it is handshaken and raises a drain there, goes up as a request, is ordered at the root, and comes down as an apply. An instance takes an apply only with a request credit toward each child, room in its ring and room for the local apply, sends it to every child at once, and applies it unless it is the origin, which counts the completion of its own apply instead. The ring counts acks per child, sends acks in ring order once the local apply is complete and every child has acked, and forwards dones in ring order. The root completes an apply when it holds every ack. Each drain waits until the slice's response, if one was valid when the fence took effect, has been accepted by the core. Every rule fires in any order, so the model covers every arbitration that the RTL may choose.
+
+=========================== =============================================================
+Size                        Value
+=========================== =============================================================
+Instances                   3 (root with two children)
+Origins                     the root and instance 2, one tag each
+Link credits                1 per class and direction
+Ring entries                2 per instance
+Drain queue                 2 per instance
+Slices holding a response   1 (instance 1), the others drain at once
+Apply buffer                none, an apply is granted as it is taken
+=========================== =============================================================
+
+The model checks the following.
+
+* Credits are conserved on every link and class, no flit is sent without a credit, and no counter overflows.
+* No slice holds a response that was valid when a fence took effect once that fence has been answered.
+* A fence is answered only after every instance has applied it, and no instance applies it twice.
+* Every ack and every done meets an outstanding apply in ring order, and every request-class and response-class message meets a state that expects it.
+* Every broadcast fence is answered and the tree drains (liveness).
+
+The tree model leaves out the depth of the real tree (a middle instance that forwards requests and dones), more than one tag per origin, the restart hold, the apply buffer, epoch floors and retries, and the probes of the SRAM arrays, which complete like a drain. Taking the apply buffer, a response slice in every instance and the hold into the same model ran past five minutes. The four-instance unit testbench covers the middle instance, 16 tags per origin, the apply buffer, retries and probes.
+
+Hold model
+----------
+
+The four instances of the top-level tree (root 0 with children 1 and 2, instance 3 below instance 1) exchange hold messages in the response class, with acks and dones modelled as other responses that compete for the same credit. A walker of instance 2 or instance 3 can reach its restart limit or end its walk at any time. An instance sends its subtree hold (its own hold and the holds last received from its children) up when it changes, and the root sends the tree hold down. Hold changes go ahead of other responses. A core fence can be accepted in any instance that is not held.
+
+The model checks the following.
+
+* Credits are conserved and every hold message carries a change.
+* Once no hold change is in flight or waiting, every instance sees the OR of every restart hold, and no instance accepts a fence while a hold is raised.
+* The hold views always settle (liveness).
+
+The hold model leaves out the fences themselves, which go on whatever the hold, and the cycle bound of the hold, which the dkt_sdn unit testbench measures.
+
 Rules
 -----
 
@@ -114,7 +154,13 @@ Each rule below holds in both models as they stand. Removing any of the rules ma
 11. A stalled fence waits in a park entry of its epoch register and re-enters through the grant, ahead of the slices and the tree, once a sweep that started after it stalled has ended. Another fence on the same register that would also stall joins the same entry. Fences on other registers and address fences go on.
 12. When a fill and a scrub invalidation reach the same set on the same edge, the fill wins.
 13. A walker that starts in the load cycle of a fence records the old epoch and is not poisoned by it. Its fill is dropped at the bank if the epoch advanced, which costs a refill and nothing else.
-14. The fence hold of rule 5 compares VMIDs only. The message model takes it as reaching every instance at once, so the RTL must carry it to every instance within a fixed number of cycles.
+14. The message model takes the fence hold of rule 5 as reaching every instance at once. dkt_sdn carries it across the tree as hold messages in the response class (rule 20) and holds every new core fence, not only those of the walk's VMID, which the message model allows because fewer fences are accepted.
+15. A fence, local or applied from the tree, completes in an instance only when every slice has answered the drain raised on its apply edge and its probes are done. A slice answers a drain once every response valid on its port or already formed at that edge has been accepted.
+16. An instance acks an apply only when its own apply is complete and every present child has acked it. The root completes an apply on the same condition.
+17. The origin does not apply its own fence when the apply comes back. It counts the completion of the apply made at the handshake.
+18. Acks leave each instance in ring order and dones follow the same order, so a child's acks are matched by a count, and a done by the oldest acked entry.
+19. Responses are consumed on arrival and their credits return at once. An instance takes an apply only with a request credit toward every present child and room for it, and the fence unit never waits for a credit because the own-request queue has one entry per tag.
+20. An instance sends the OR of its own restart hold and its children's last holds up when it changes, the root sends that OR of the whole tree down, and every instance holds new core fences while its own hold, a child's hold or its parent's hold is raised. Hold changes go ahead of acks and dones on a link.
 
 Failing cases and directed tests
 --------------------------------
@@ -177,3 +223,19 @@ Each case below is the shortest trace that the checker reports when the rule is 
      - A lookup's response and L1 refill fall on the load edge of a context fence handshaken two cycles earlier. The refill is written after the clear.
      - no killed entry in the L1
      - Fence handshake swept across every cycle of an L1-miss, L2-hit refill. A lookup two cycles after each fence must not hit the L1.
+   * - 15
+     - Tree model. Instance 1 holds a response when the root's broadcast fence takes effect there, its slice answers the drain at once, the ack goes up and the root answers its core while the response is still on the port.
+     - no stale response after its fence is answered
+     - dkt_sdn unit tests ``local_random`` and ``bcast_random``: slices answer each drain after a random delay, and a fence answered before every slice of every instance has answered its drain is an error.
+   * - 16
+     - Tree model. The root completes its own broadcast fence when its own apply is done, before instance 2 has taken the apply.
+     - fence answered before every instance applied it
+     - dkt_sdn unit test ``bcast_three``: a broadcast fence answered before an instance has applied and drained it, or a done on a link ahead of that link's ack, is an error.
+   * - 17
+     - Tree model. Instance 2 issues a broadcast fence, and applies it again when the apply comes back from the root.
+     - fence applied twice in one instance
+     - dkt_sdn unit test ``bcast_random``: a second apply of a fence in one instance, or a tree apply of an instance's own fence, is an error.
+   * - 20
+     - Hold model. Instance 1 does not pass its child's hold up. Instance 3 reaches its restart limit, and instances 0, 1 and 2 never see the hold.
+     - hold reaches every instance once the links are quiet
+     - dkt_sdn unit test ``hold``: a fence handshaken in any instance more than 4 hops of 4 cycles plus one credit delay each after a restart hold rose is an error.

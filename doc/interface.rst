@@ -341,13 +341,28 @@ fenced page, so a fence on any page of a superpage removes all of it.
 
 Take effect
    A context fence (one with rs1 x0, and every hfence.gvma) handshaken in
-   cycle t takes effect for
-   every translation handshaken on any core in cycle t + 2 or later. A
-   translation handshaken before t + 2 may be answered with the old or the
-   new translation, and the choice is free. The fence is answered once it has
-   completed, which for an hfence.gvma with an address includes the removal of
-   the G-stage page. An address fence takes effect for every translation
-   handshaken after its response has been accepted.
+   cycle t takes effect for every translation handshaken on any core in
+   cycle t + 2 or later. A translation handshaken before t + 2 may be
+   answered with the old or the new translation, and the choice is free. The
+   fence is answered once it has completed, which for an hfence.gvma with an
+   address includes the removal of the G-stage page. An address fence takes
+   effect for every translation handshaken after its response has been
+   accepted. An apply of a broadcast fence from another instance takes effect
+   in the same way, two cycles after the fence unit takes it from its link
+   buffer. A fence that meets an epoch floor is retried after the scrubber
+   has swept, and takes effect two cycles after its retry is taken.
+
+   A fence handshake needs room in the fence unit: at most 16 applied fences
+   may wait for their completion, and a broadcast fence needs one of its
+   instance's 16 broadcast tags. While ``restart_hold`` (a walk of any
+   instance of the tree has been restarted ``RESTART_LIMIT`` times and has
+   not ended) is raised, every new fence of every core is held at its
+   request port, whether it covers that walk or not. Fences already
+   handshaken, applies of broadcast fences and their acks go on. In the
+   instance whose walker raised the hold it takes effect in the same cycle.
+   In the other instances it takes effect within 4 cycles per link hop plus
+   the time that each hop waits for a response-class credit, which is 16
+   cycles in a tree two hops deep with credits returned at once.
 
 Fills
    No array of the block holds a translation from a walk that read a
@@ -359,7 +374,12 @@ Old answers after retirement
    Once a fence has been answered, no core of an instance that has applied it
    receives a response carrying a translation that the fence covered, unless
    that response was already valid on its port when the fence took effect.
-   Before the fence is answered, such responses must have been accepted.
+   Before the fence is answered, such responses must have been accepted. This
+   holds for local fences and for the apply of a broadcast fence in every
+   instance, so a core that holds ``core_resp_ready_i`` low delays the
+   answer to every fence that takes effect in its instance meanwhile,
+   broadcast fences of other instances included. A core must keep accepting
+   translation responses while one of its own fences is outstanding.
 
 Table changes
    Software may change a page-table entry only in a way that is made visible
@@ -368,12 +388,20 @@ Table changes
 
 Broadcast fences
    A fence with ``broadcast`` set is applied in its own instance at once,
-   with the same two-cycle bound, and travels up the shootdown tree. The root
-   orders broadcast fences and sends each down the tree as an apply. Every
-   instance applies broadcast fences in the root's order. The fence is
-   answered to its core when every instance has acknowledged its apply. With
-   four instances in a tree two hops deep it is answered within 64 cycles of
-   its handshake, also while every walker is busy.
+   with the same two-cycle bound, and travels up the shootdown tree as a
+   request. The root orders broadcast fences and sends each down the tree as
+   an apply. Every instance takes the applies of other instances' fences
+   into its fence unit in the root's order. The origin does not apply its own
+   fence a second time when the apply comes back, it only counts it. The
+   fence is answered to its core when every instance has acknowledged its
+   apply. Each instance may have 16 of its own broadcast fences outstanding,
+   and any number of instances may have broadcast fences in flight at once.
+   With four instances in a tree two hops deep, a broadcast context fence is
+   answered within 64 cycles of its handshake while the other fences, the
+   slices and the links are otherwise idle, also while every walker is busy.
+   A broadcast fence whose apply meets an epoch floor in some instance is
+   answered after that instance's retry, and an address fence after the
+   probes of every instance.
 
 Fences from several cores
    At most one fence enters the fence unit per cycle. Fences offered in the
@@ -401,12 +429,63 @@ cycle in which a read is outstanding, except for at most 4 cycles in a row.
 Shootdown links
 ---------------
 
-Each link direction carries one 96-bit flit per cycle (``valid`` and
-``flit``) and returns credits in the other direction, one pulse bit per
-message class. The request class carries requests and applies, the response
-class acks and dones. A receiver has SDN_CREDITS (4) buffers per class and
-every sender starts from that count after reset. The response class is always
-consumed on arrival, so it never waits behind requests.
+The instances of a cluster chip are joined in a tree. Each instance has one
+up-port toward its parent and two down-ports toward its children. The straps
+name the root and the children that are present. The root's up-port and the
+down-ports of absent children are unused: their outputs stay low and their
+inputs must be held low.
+
+Each link direction carries at most one 96-bit flit per cycle (``valid`` and
+``flit``) and returns credits in the other direction as one-cycle pulses, one
+bit per message class (bit SDN_CLASS_REQUEST = 0, bit SDN_CLASS_RESPONSE =
+1). A pulse returns one credit of its class. A sender starts with
+SDN_CREDITS (4) credits per class after reset, spends one for every flit of
+that class and never sends a flit without a credit. A receiver has
+SDN_CREDITS buffers per class. Flit outputs are registered, so a flit is
+valid in the cycle after the sender decides to send it.
+
+.. list-table:: Messages
+   :header-rows: 1
+   :widths: 20 12 12 56
+
+   * - Message
+     - Class
+     - Direction
+     - Meaning
+   * - SDN_MSG_REQUEST
+     - request
+     - up
+     - A broadcast fence on its way to the root. An instance forwards the
+       requests of its children and its own in rotation.
+   * - SDN_MSG_APPLY
+     - request
+     - down
+     - A broadcast fence in the root's order. It is sent to every present
+       child in the same cycle.
+   * - SDN_MSG_ACK
+     - response
+     - up
+     - The sender's subtree has completed the apply named by ``origin`` and
+       ``tag``.
+   * - SDN_MSG_DONE
+     - response
+     - down
+     - Every instance has acknowledged the apply named by ``origin`` and
+       ``tag``. It is sent to every present child.
+   * - SDN_MSG_HOLD
+     - response
+     - both
+     - The restart hold changed to ``hold``. Up, it is the OR of the
+       sender's own hold and the holds last received from its children.
+       Down, it is the hold of the whole tree as the root sees it.
+
+A request-class flit waits in its receive buffer until the receiver takes it,
+and its credit returns in the cycle after it leaves the buffer. A response is
+consumed in the cycle in which it arrives and its credit returns in the next
+cycle, so responses never wait behind requests. Within each class a link
+delivers flits in the order sent. Where a response and a request are both
+ready for one link, the response is sent first, and a hold change goes ahead
+of an ack or a done.
 
 .. list-table:: Flit fields (most significant first)
    :header-rows: 1
@@ -415,12 +494,12 @@ consumed on arrival, so it never waits behind requests.
      - Bits
      - Meaning
    * - ``msg``
-     - 2
-     - SDN_MSG_REQUEST (up), SDN_MSG_APPLY (down), SDN_MSG_ACK (up),
-       SDN_MSG_DONE (down).
+     - 3
+     - Message, see above.
    * - ``origin``
      - 3
-     - Instance id of the instance whose core issued the fence.
+     - Instance id of the instance whose core issued the fence. A hold
+       carries the sender's id.
    * - ``tag``
      - 4
      - Fence tag, unique among the origin's outstanding broadcast fences.
@@ -438,16 +517,59 @@ consumed on arrival, so it never waits behind requests.
      - rs2 operand.
    * - ``page``
      - 38
-     - Fenced page number.
+     - Fenced page number, ``rs1[47:10]`` for hfence.gvma and ``rs1[49:12]``
+       otherwise.
+   * - ``hold``
+     - 1
+     - Hold level of SDN_MSG_HOLD, zero otherwise.
    * - ``reserved``
-     - 14
+     - 12
      - Zero.
 
-An instance forwards every apply to its present children and applies it
-locally, except at the origin, which applied it at issue and only counts it.
-It sends an ack up when its own apply has completed and every present child
-has acked. When the root has every ack it sends a done down the tree, and the
-origin answers its core. Acks return in order on each link.
+Requests, acks and dones carry ``origin`` and ``tag``. Acks and dones carry
+nothing else, every other field is zero. Applies carry the fields of the
+request unchanged.
+
+Tree protocol
+   An instance takes an apply from its parent (the root takes the next
+   request in rotation among its own and its children's) once it holds a
+   request-class credit toward every present child and has room for it. It
+   then sends the apply to its children and, unless it is the origin, places
+   it in its link buffer, where it waits for the rotating fence grant like a
+   core fence. The local apply of an instance is complete when its probes are
+   done and every slice has drained it (see Old answers after retirement).
+   The origin counts the completion of its own fence's local apply instead.
+   An instance sends an ack for an apply once its local apply is complete,
+   every present child has acked that apply, and it has acked every earlier
+   apply, so acks leave in the root's order. The root, instead of acking,
+   sends a done to every present child, and every other instance forwards
+   each done to its present children in the order received. The origin
+   answers its core when the done reaches it, or, at the root, when the root
+   has every ack. An absent child is never waited for. Each instance holds at
+   most 32 applies between taking them and forwarding their dones, and stops
+   taking applies while it has no room, which stops its parent through the
+   credits.
+
+Protocol errors
+   A flit whose message does not belong to its class and direction, an ack
+   for no outstanding apply or out of order, a done before its ack or out of
+   order, a hold message that does not change the hold, a request from a
+   child that carries the receiver's own id, a flit on an unused port, a credit
+   pulse that would raise a counter above SDN_CREDITS, and a flit sent
+   without a credit are protocol errors. The block asserts on each of them
+   and does not recover.
+
+Reset of a tree
+   All instances of one tree must share one reset, asserted and released in
+   the same cycle. While ``rst_ni`` is low an instance drives no flit and no
+   credit pulse on any port and ignores its inputs. When reset ends every
+   sender holds SDN_CREDITS credits per class, every buffer is empty and no
+   fence, tag or hold is outstanding. Because a neighbour in reset sends
+   nothing and its partner is in reset with it, no flit or credit crosses a
+   link during reset or is lost at its end. Resetting one instance of a tree
+   alone is not supported. Its neighbours would keep credits and applies
+   that the reset instance has forgotten, and fences that wait for its acks
+   would never be answered.
 
 Straps
 ------

@@ -278,9 +278,9 @@ module tb_sdn;
     return hops;
   endfunction
 
-  // cycles for a hold change to reach every instance
+  // four hops of 4 cycles, each waiting at most for one delayed credit
   function automatic int hold_bound();
-    return 2 * 2 * (3 + knobs.credit_delay_max + 2) + 2;
+    return 4 * (4 + 1 + knobs.credit_delay_max);
   endfunction
 
   task automatic clear_reference();
