@@ -179,7 +179,7 @@ module tb_sdn;
       result.vmid = result.virt ? request.vmid : '0;
       result.all_asid = request.rs2_x0;
       result.asid = request.rs2;
-      result.page = request.rs1[49:12];
+      result.page = {2'b00, request.rs1[47:12]};
       if (!request.rs1_x0) result.kind = FENCE_VA_PROBE;
       else if (request.rs2_x0) result.kind = FENCE_VS_EPOCH;
       else result.kind = FENCE_CTX_EPOCH;
@@ -356,6 +356,9 @@ module tb_sdn;
     // the serial sits in the page bits, also for x0 forms, so that every command names its fence
     if (request.op == OP_HFENCE_GVMA) request.rs1 = XLEN'(serial) << 10;
     else request.rs1 = XLEN'(serial) << 12;
+    if (request.op != OP_HFENCE_GVMA && !request.rs1_x0 && chance(300)) begin
+      request.rs1[63:48] = '1;
+    end
     return request;
   endfunction
 
