@@ -8,15 +8,15 @@ The fence, in-flight walk and fill protocol is checked with four Murphi models. 
 Results
 -------
 
-Every model finishes without error. The figures of the first two models were measured in two runs on an eight-core host shared with other jobs (load average about 25), with eight checker threads. The figures of the tree and hold models were measured in one run each on the same host at a load average of about 16.
+Every model finishes without error. The figures of the first two models were measured in two runs on an eight-core host shared with other jobs (load average about 25), with eight checker threads. The figures of the tree and hold models were measured in two runs each on the same host at a load average of about 16, the second one through ``make model``.
 
 ============== =========== ======== ================================================
 Model          States      Run time Properties
 ============== =========== ======== ================================================
 dkt_fence_msgs 1,885,342   58-74 s  3 invariants, 8 assertions, 4 liveness, deadlock
 dkt_fence_pipe 1,018,552   20-26 s  2 invariants, 5 assertions, 2 liveness
-dkt_sdn_tree   1,015,130   172 s    3 invariants, 20 assertions, 2 liveness
-dkt_sdn_hold   186,624     22 s     3 invariants, 5 assertions, 1 liveness
+dkt_sdn_tree   1,015,130   74-172 s 3 invariants, 20 assertions, 2 liveness
+dkt_sdn_hold   186,624     8-22 s   3 invariants, 5 assertions, 1 liveness
 ============== =========== ======== ================================================
 
 Liveness in rumur means that from every reachable state a state satisfying the property can be reached. Deadlock means a state without an enabled rule that changes the state. Starvation is checked as a bound on a counter.
