@@ -334,10 +334,7 @@ depends on its form.
 
 The current VMID is ``hgatp.id[13:0]`` of the fence request. The page of an
 hfence.gvma address is ``rs1[47:10]``, and the page of a VA fence is
-``rs1[47:12]``, so the bits above 47 of a VA are ignored. hfence.vvma and
-sfence.vma with an address act on translations made with the VS (or S)
-stage active. Whether they also remove translations of a context whose VS
-stage is bare, which are keyed by guest-physical page, is free. A
+``rs1[49:12]``. A
 fence acts on every context that matches its VMID and ASID, whatever the root
 PPNs of that context. A removed translation is one whose VS leaf contains the
 fenced page, so a fence on any page of a superpage removes all of it.
@@ -520,8 +517,8 @@ of an ack or a done.
      - rs2 operand.
    * - ``page``
      - 38
-     - Fenced page number, ``rs1[47:10]`` for hfence.gvma and ``rs1[47:12]``
-       otherwise, zero-extended.
+     - Fenced page number, ``rs1[47:10]`` for hfence.gvma and ``rs1[49:12]``
+       otherwise.
    * - ``hold``
      - 1
      - Hold level of SDN_MSG_HOLD, zero otherwise.

@@ -61,7 +61,6 @@ module dkt_sdn
   localparam int unsigned RING_DEPTH = 32;
   localparam int unsigned RING_SLOT_W = $clog2(RING_DEPTH);
   localparam int unsigned DRAIN_INDEX_W = $clog2(DRAIN_DEPTH);
-  localparam int unsigned VA_PAGE_W = 36;
 
   // a core fence, an own broadcast fence (slot is its tag) or a tree apply (slot is its ring slot)
   typedef enum logic [1:0] {
@@ -103,8 +102,7 @@ module dkt_sdn
       cmd.vmid = cmd.virt ? fence.vmid : '0;
       cmd.all_asid = fence.rs2_x0;
       cmd.asid = fence.rs2;
-      // lookups key a va by bits 47:12, so the sign-extension bits are dropped
-      cmd.page = VPN_W'(fence.rs1[VA_PAGE_W+PAGE_OFFSET_W-1:PAGE_OFFSET_W]);
+      cmd.page = fence.rs1[VPN_W+PAGE_OFFSET_W-1:PAGE_OFFSET_W];
       if (!fence.rs1_x0) begin
         cmd.kind = FENCE_VA_PROBE;
       end else if (fence.rs2_x0) begin

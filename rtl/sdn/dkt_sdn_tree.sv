@@ -57,7 +57,6 @@ module dkt_sdn_tree
 
   localparam int unsigned ORDER_SOURCES = NUM_CHILDREN + 1;
   localparam int unsigned OWN_SOURCE = 0;
-  localparam int unsigned VA_PAGE_W = 36;
 
   typedef struct packed {
     logic [CORE_W-1:0]   core;
@@ -86,7 +85,7 @@ module dkt_sdn_tree
     if (fence.op == OP_HFENCE_GVMA) begin
       flit.page = fence.rs1[GPPN_W+PAGE_OFFSET_W-3:PAGE_OFFSET_W-2];
     end else begin
-      flit.page = VPN_W'(fence.rs1[VA_PAGE_W+PAGE_OFFSET_W-1:PAGE_OFFSET_W]);
+      flit.page = fence.rs1[VPN_W+PAGE_OFFSET_W-1:PAGE_OFFSET_W];
     end
     return flit;
   endfunction

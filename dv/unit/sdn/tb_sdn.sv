@@ -179,7 +179,7 @@ module tb_sdn;
       result.vmid = result.virt ? request.vmid : '0;
       result.all_asid = request.rs2_x0;
       result.asid = request.rs2;
-      result.page = {2'b00, request.rs1[47:12]};
+      result.page = request.rs1[49:12];
       if (!request.rs1_x0) result.kind = FENCE_VA_PROBE;
       else if (request.rs2_x0) result.kind = FENCE_VS_EPOCH;
       else result.kind = FENCE_CTX_EPOCH;
