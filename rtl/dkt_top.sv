@@ -128,6 +128,7 @@ module dkt_top
   logic                                                       gtlb_probe_done;
   logic                                                       drain_req;
   logic          [        NUM_CORES-1:0]                      drain_done;
+  logic                                                       restart_hold;
 
   // scrubber
   logic                                                       ctx_urgent;
@@ -140,9 +141,6 @@ module dkt_top
   logic                                                       gtlb_scrub_valid;
   logic                                                       gtlb_scrub_ready;
   logic          [$clog2(GTLB_SETS)-1:0]                      gtlb_scrub_set;
-
-  // the fence unit does not raise drains yet
-  assign drain_req = 1'b0;
 
   dkt_l1 u_l1 (
     .clk_i            (clk_i),
@@ -302,7 +300,8 @@ module dkt_top
     .l2_fill_ready_i   (l2_fill_ready),
     .l2_fill_o         (l2_fill),
     .split_valid_o     (split_valid),
-    .split_o           (split)
+    .split_o           (split),
+    .restart_hold_o    (restart_hold)
   );
 
   dkt_vswc u_vswc (
@@ -363,14 +362,11 @@ module dkt_top
     .urgent_o     (scrub_urgent)
   );
 
-  // drain and restart hold are tied off until dkt_l1 and dkt_walk drive them
-  logic sdn_drain_req;
-
   dkt_sdn u_sdn (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .strap_i           (strap_i),
-    .restart_hold_i    (1'b0),
+    .restart_hold_i    (restart_hold),
     .fence_valid_i     (fence_valid),
     .fence_ready_o     (fence_ready),
     .fence_i           (fence),
@@ -386,8 +382,8 @@ module dkt_top
     .l2_probe_done_i   (l2_probe_done),
     .gtlb_probe_ready_i(gtlb_probe_ready),
     .gtlb_probe_done_i (gtlb_probe_done),
-    .drain_req_o       (sdn_drain_req),
-    .drain_done_i      ({NUM_CORES{sdn_drain_req}}),
+    .drain_req_o       (drain_req),
+    .drain_done_i      (drain_done),
     .up_tx_valid_o     (up_tx_valid_o),
     .up_tx_flit_o      (up_tx_flit_o),
     .up_tx_credit_i    (up_tx_credit_i),
