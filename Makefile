@@ -2,6 +2,7 @@ BUILD_DIR ?= build
 UNIT ?=
 TEST ?=
 TEST_TIMEOUT ?= 600
+BUILD_TIMEOUT ?= 3600
 JOBS ?= $(shell nproc)
 VERIBLE_FLAGS = --port_declarations_indentation=indent --named_port_indentation=indent \
   --named_parameter_indentation=indent --formal_parameters_indentation=indent
@@ -12,12 +13,13 @@ SV_SOURCES = $(shell find rtl dv syn -name '*.sv' -o -name '*.svh' 2>/dev/null)
 help:
 	@echo "make lint          Verilator -Wall and slang on rtl/*.f (rtl/dkt_top.f required) and rtl/lib"
 	@echo "make elab          Yosys read_slang of rtl/dkt_top.f, no latch, loop, undriven or multiple driver"
-	@echo "make test          build every dv/unit/<unit>/ and dv/tb/ once and run the lines of its tests file"
-	@echo "                   UNIT=dv/unit/<unit> or UNIT=dv/tb selects one directory, TEST=<name or glob> a test"
+	@echo "make test          build every dv/unit/<unit>/, dv/tb/ and dv/tree/ once and run the lines of its tests file"
+	@echo "                   UNIT=dv/unit/<unit>, UNIT=dv/tb or UNIT=dv/tree selects one directory, TEST=<name or glob> a test"
 	@echo "make model         rumur on dv/rumur/*.m, five minutes each"
 	@echo "make mutants       the enabled rows of dv/mutants/table.tsv, each on a copy of the tree"
 	@echo "make format        verible-verilog-format in place, format-check only reports"
 	@echo "BUILD_DIR=$(BUILD_DIR) holds every output, JOBS=$(JOBS) bounds compile and test jobs"
+	@echo "TEST_TIMEOUT=$(TEST_TIMEOUT) and BUILD_TIMEOUT=$(BUILD_TIMEOUT) seconds bound each test and each build"
 	@echo
 	@echo "A test directory holds files.f (Verilator options and sources, paths from the repository"
 	@echo "root), top module tb_<unit> (tb_top in dv/tb) and tests, one '<name> <seed> [plusargs]' a line."
@@ -33,7 +35,7 @@ elab:
 	scripts/elab $(BUILD_DIR) rtl/dkt_top.f
 
 test:
-	scripts/run_tests --build-dir $(BUILD_DIR) --timeout $(TEST_TIMEOUT) --jobs $(JOBS) \
+	scripts/run_tests --build-dir $(BUILD_DIR) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --jobs $(JOBS) \
 	  $(if $(UNIT),--unit $(UNIT)) $(if $(TEST),--test '$(TEST)')
 
 model:

@@ -1,0 +1,15 @@
+-f rtl/dkt_top.f
+dv/tb/tb_lint.vlt
+dv/tree/tb_tree_lint.vlt
+--output-split-cfuncs 3000
++incdir+dv/tb
++incdir+dv/tree
+dv/model/dkt_model.c
+dv/model/dkt_model_dpi.c
+dv/model/test_model.c
+-CFLAGS -DDKT_MODEL_NO_MAIN
+dv/tb/tb_dut_if.sv
+dv/tb/tb_pkg.sv
+dv/tree/tb_link_if.sv
+dv/tree/tb_tree_pkg.sv
+dv/tree/tb_tree.sv

@@ -1,0 +1,526 @@
+function automatic int parent_of(int node);
+  foreach (LINK_CHILD[l]) if (LINK_CHILD[l] == node) return LINK_PARENT[l];
+  return -1;
+endfunction
+
+function automatic bit in_subtree(int node, int top);
+  int current = node;
+  while (current >= 0) begin
+    if (current == top) return 1'b1;
+    current = parent_of(current);
+  end
+  return 1'b0;
+endfunction
+
+// link below from on the way to node, -1 when there is none
+function automatic int link_toward(int from, int node);
+  foreach (LINK_PARENT[l]) if (LINK_PARENT[l] == from && in_subtree(node, LINK_CHILD[l])) return l;
+  return -1;
+endfunction
+
+// link whose child is the node, -1 at the root
+function automatic int link_above(int node);
+  foreach (LINK_CHILD[l]) if (LINK_CHILD[l] == node) return l;
+  return -1;
+endfunction
+
+function automatic string msg_name(sdn_msg_e msg);
+  case (msg)
+    SDN_MSG_REQUEST: return "request";
+    SDN_MSG_APPLY: return "apply";
+    SDN_MSG_ACK: return "ack";
+    default: return "done";
+  endcase
+endfunction
+
+function automatic string describe_flit(sdn_flit_t flit);
+  return $sformatf(
+      "%s origin %0d tag %0d op %s virt %0d rs1_x0 %0d rs2_x0 %0d vmid %0d rs2 %h page %h",
+      msg_name(
+          flit.msg
+      ),
+      flit.origin,
+      flit.tag,
+      flit.op.name(),
+      flit.virt,
+      flit.rs1_x0,
+      flit.rs2_x0,
+      flit.vmid,
+      flit.rs2,
+      flit.page
+  );
+endfunction
+
+// the fence fields a request or apply carries
+function automatic bit same_fence(sdn_flit_t a, sdn_flit_t b);
+  return a.origin == b.origin && a.tag == b.tag && a.op == b.op && a.virt == b.virt &&
+      a.rs1_x0 == b.rs1_x0 && a.rs2_x0 == b.rs2_x0 && a.vmid == b.vmid && a.rs2 == b.rs2 &&
+      a.page == b.page;
+endfunction
+
+function automatic logic [GPPN_W-1:0] fence_page(core_req_t req);
+  return req.op == OP_HFENCE_GVMA ? req.rs1[47:10] : req.rs1[49:12];
+endfunction
+
+function automatic bit flit_carries(sdn_flit_t flit, core_req_t req);
+  return flit.op == req.op && flit.virt == req.virt && flit.rs1_x0 == req.rs1_x0 &&
+      flit.rs2_x0 == req.rs2_x0 && flit.vmid == req.hgatp.id[VMID_W-1:0] && flit.rs2 == req.rs2 &&
+      (req.rs1_x0 || flit.page == fence_page(req));
+endfunction
+
+// one direction of one link: credits, message classes and directions
+class tb_link_monitor;
+  string name;
+  bit upward;
+  int in_flight[SDN_CLASSES];
+  int held[SDN_CLASSES];
+  longint response_arrivals[$];
+  longint flits[SDN_CLASSES];
+  int peak[SDN_CLASSES];
+  longint starved_cycles[SDN_CLASSES];
+
+  function new(string label, bit up);
+    name   = label;
+    upward = up;
+    foreach (flits[c]) begin
+      flits[c] = 0;
+      peak[c] = 0;
+      starved_cycles[c] = 0;
+    end
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (in_flight[c]) begin
+      in_flight[c] = 0;
+      held[c] = 0;
+    end
+    response_arrivals.delete();
+  endfunction
+
+  // credit_rx leaves the receiver, credit_tx reaches the sender
+  function void sample (longint cycle, logic valid, sdn_flit_t flit,
+                        logic [SDN_CLASSES-1:0] credit_rx, logic [SDN_CLASSES-1:0] credit_tx);
+    for (int c = 0; c < SDN_CLASSES; c++) begin
+      if (credit_tx[c]) begin
+        in_flight[c]--;
+        if (in_flight[c] < 0) begin
+          tb_log::error($sformatf("%s: class %0d credit returned with no flit outstanding", name, c
+                        ));
+          in_flight[c] = 0;
+        end
+      end
+      if (credit_rx[c]) begin
+        held[c]--;
+        if (held[c] < 0) begin
+          tb_log::error($sformatf(
+                        "%s: receiver returned a class %0d credit it did not hold", name, c));
+          held[c] = 0;
+        end
+        if (c == CLASS_RESPONSE && response_arrivals.size() > 0) begin
+          longint waited = cycle - response_arrivals.pop_front();
+          if (waited > longint'(RESPONSE_CREDIT_LIMIT))
+            tb_log::error($sformatf(
+                          "%s: response-class flit held %0d cycles before its credit, at most %0d",
+                          name,
+                          waited,
+                          RESPONSE_CREDIT_LIMIT
+                          ));
+        end
+      end
+    end
+
+    if (valid) begin
+      bit request_class = is_request_class(flit.msg);
+      int c = request_class ? CLASS_REQUEST : CLASS_RESPONSE;
+      bit allowed = upward ? flit.msg inside {SDN_MSG_REQUEST, SDN_MSG_ACK} :
+          flit.msg inside {SDN_MSG_APPLY, SDN_MSG_DONE};
+      if (!allowed)
+        tb_log::error(
+            $sformatf(
+            "%s: %s sent in the wrong direction: %s", name, msg_name(flit.msg), describe_flit(flit)
+            ));
+      if (flit.reserved != '0)
+        tb_log::error($sformatf(
+                      "%s: reserved bits %h set in %s", name, flit.reserved, describe_flit(flit)));
+      flits[c]++;
+      in_flight[c]++;
+      held[c]++;
+      if (in_flight[c] > SDN_CREDITS)
+        tb_log::error($sformatf(
+                      "%s: %0d class %0d flits in flight, at most SDN_CREDITS (%0d)",
+                      name,
+                      in_flight[c],
+                      c,
+                      SDN_CREDITS
+                      ));
+      if (in_flight[c] > peak[c]) peak[c] = in_flight[c];
+      if (c == CLASS_RESPONSE) response_arrivals.push_back(cycle);
+    end
+
+    foreach (in_flight[c]) if (in_flight[c] >= SDN_CREDITS) starved_cycles[c]++;
+  endfunction
+
+  function bit quiet();
+    foreach (in_flight[c]) if (in_flight[c] != 0 || held[c] != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function string summary();
+    return $sformatf(
+        "%s: %0d request and %0d response flits, peak in flight %0d and %0d, %0d and %0d cycles out of credit",
+        name,
+        flits[CLASS_REQUEST],
+        flits[CLASS_RESPONSE],
+        peak[CLASS_REQUEST],
+        peak[CLASS_RESPONSE],
+        starved_cycles[CLASS_REQUEST],
+        starved_cycles[CLASS_RESPONSE]
+    );
+  endfunction
+endclass
+
+// one broadcast fence as seen on the links
+class tb_bcast;
+  int origin;
+  int tag;
+  sdn_flit_t flit;
+  tb_item item;
+  int order;
+  bit answered;
+  longint request_cycle[NUM_LINKS];
+  longint apply_cycle[NUM_LINKS];
+  longint ack_cycle[NUM_LINKS];
+  longint done_cycle[NUM_LINKS];
+
+  function new(sdn_flit_t first, tb_item fence);
+    origin = int'(first.origin);
+    tag = int'(first.tag);
+    flit = first;
+    item = fence;
+    order = -1;
+    answered = 1'b0;
+    foreach (request_cycle[l]) begin
+      request_cycle[l] = -1;
+      apply_cycle[l] = -1;
+      ack_cycle[l] = -1;
+      done_cycle[l] = -1;
+    end
+  endfunction
+
+  function string name();
+    return $sformatf("fence origin %0d tag %0d", origin, tag);
+  endfunction
+endclass
+
+// order rules across the links of the tree
+class tb_tree_protocol;
+  tb_bcast outstanding[int];
+  tb_bcast root_order[$];
+  tb_bcast applies[NUM_LINKS][$];
+  int acked[NUM_LINKS];
+  int last_done[NUM_LINKS];
+  tb_item issued[NUM_INSTANCES][$];
+  longint answered_count;
+
+  function new();
+    answered_count = 0;
+    reset();
+  endfunction
+
+  function void reset();
+    outstanding.delete();
+    root_order.delete();
+    foreach (applies[l]) begin
+      applies[l].delete();
+      acked[l] = 0;
+      last_done[l] = -1;
+    end
+    foreach (issued[i]) issued[i].delete();
+  endfunction
+
+  function int key(sdn_flit_t flit);
+    return int'(flit.origin) * 16 + int'(flit.tag);
+  endfunction
+
+  function void fence_accepted(int node, tb_item item);
+    issued[node].push_back(item);
+  endfunction
+
+  // the fence of the origin's core that this first flit carries
+  function tb_bcast open_fence(int link, sdn_flit_t flit, longint cycle);
+    int origin = int'(flit.origin);
+    tb_bcast fence;
+    if (origin >= NUM_INSTANCES) begin
+      tb_log::error($sformatf(
+                    "link %0d: origin %0d is no instance: %s", link, origin, describe_flit(flit)));
+      return null;
+    end
+    if (outstanding.exists(key(flit)) && !outstanding[key(flit)].answered)
+      tb_log::error($sformatf(
+                    "link %0d: tag %0d of origin %0d reused while its fence is outstanding",
+                    link,
+                    flit.tag,
+                    origin
+                    ));
+    foreach (issued[origin][i]) begin
+      if (flit_carries(flit, issued[origin][i].req)) begin
+        fence = new(flit, issued[origin][i]);
+        issued[origin].delete(i);
+        outstanding[key(flit)] = fence;
+        return fence;
+      end
+    end
+    tb_log::error($sformatf(
+                  "link %0d cycle %0d: %s matches no broadcast fence accepted at instance %0d",
+                  link,
+                  cycle,
+                  describe_flit(
+                      flit
+                  ),
+                  origin
+                  ));
+    return null;
+  endfunction
+
+  function tb_bcast find(int link, sdn_flit_t flit, longint cycle);
+    if (!outstanding.exists(key(flit))) begin
+      tb_log::error(
+          $sformatf(
+          "link %0d cycle %0d: %s for no outstanding fence", link, cycle, describe_flit(flit)));
+      return null;
+    end
+    return outstanding[key(flit)];
+  endfunction
+
+  function void flit(int link, bit upward, sdn_flit_t flit, longint cycle);
+    tb_bcast fence;
+    int parent = LINK_PARENT[link];
+    int child = LINK_CHILD[link];
+    case (flit.msg)
+      SDN_MSG_REQUEST: begin
+        if (!upward) return;
+        if (!in_subtree(int'(flit.origin), child))
+          tb_log::error($sformatf(
+                        "link %0d: request of origin %0d from instance %0d, which is not above it",
+                        link,
+                        flit.origin,
+                        child
+                        ));
+        if (int'(flit.origin) == child) begin
+          fence = open_fence(link, flit, cycle);
+        end else begin
+          int below = link_toward(child, int'(flit.origin));
+          fence = find(link, flit, cycle);
+          if (fence != null && (below < 0 || fence.request_cycle[below] < 0 ||
+                                fence.request_cycle[below] >= cycle))
+            tb_log::error(
+                $sformatf(
+                "link %0d cycle %0d: %s forwarded before it arrived", link, cycle, fence.name()));
+        end
+        if (fence == null) return;
+        if (!same_fence(fence.flit, flit))
+          tb_log::error($sformatf(
+                        "link %0d: request differs from the fence it forwards: %s, first seen %s",
+                        link,
+                        describe_flit(
+                            flit
+                        ),
+                        describe_flit(
+                            fence.flit
+                        )
+                        ));
+        if (fence.request_cycle[link] >= 0)
+          tb_log::error($sformatf("link %0d: %s requested twice", link, fence.name()));
+        fence.request_cycle[link] = cycle;
+      end
+
+      SDN_MSG_APPLY: begin
+        if (upward) return;
+        if (int'(flit.origin) == ROOT_INSTANCE && parent == ROOT_INSTANCE && !(outstanding.exists(
+                key(flit)
+            ) && !outstanding[key(
+                flit
+            )].answered))
+          fence = open_fence(link, flit, cycle);
+        else fence = find(link, flit, cycle);
+        if (fence == null) return;
+        if (!same_fence(fence.flit, flit))
+          tb_log::error($sformatf(
+                        "link %0d: apply differs from its request: %s, requested %s",
+                        link,
+                        describe_flit(
+                            flit
+                        ),
+                        describe_flit(
+                            fence.flit
+                        )
+                        ));
+        if (parent == ROOT_INSTANCE) begin
+          int top = link_toward(ROOT_INSTANCE, fence.origin);
+          if (top >= 0 && (fence.request_cycle[top] < 0 || fence.request_cycle[top] >= cycle))
+            tb_log::error($sformatf(
+                          "link %0d cycle %0d: %s applied before its request reached the root",
+                          link,
+                          cycle,
+                          fence.name()
+                          ));
+          if (fence.order < 0) begin
+            fence.order = root_order.size();
+            root_order.push_back(fence);
+          end
+        end else begin
+          int above = link_above(parent);
+          if (fence.apply_cycle[above] < 0 || fence.apply_cycle[above] >= cycle)
+            tb_log::error($sformatf(
+                          "link %0d cycle %0d: %s forwarded before it reached instance %0d",
+                          link,
+                          cycle,
+                          fence.name(),
+                          parent
+                          ));
+        end
+        if (fence.order != applies[link].size())
+          tb_log::error($sformatf(
+                        "link %0d: %s sent as apply %0d, the root ordered it %0d",
+                        link,
+                        fence.name(),
+                        applies[link].size(),
+                        fence.order
+                        ));
+        if (fence.apply_cycle[link] >= 0)
+          tb_log::error($sformatf("link %0d: %s applied twice", link, fence.name()));
+        fence.apply_cycle[link] = cycle;
+        applies[link].push_back(fence);
+      end
+
+      SDN_MSG_ACK: begin
+        if (!upward) return;
+        if (acked[link] >= applies[link].size()) begin
+          tb_log::error($sformatf("link %0d cycle %0d: ack with no apply outstanding", link, cycle
+                        ));
+          return;
+        end
+        fence = applies[link][acked[link]];
+        acked[link]++;
+        fence.ack_cycle[link] = cycle;
+        if (int'(flit.origin) != fence.origin || int'(flit.tag) != fence.tag)
+          tb_log::error($sformatf(
+                        "link %0d cycle %0d: ack names origin %0d tag %0d, the oldest apply is %s",
+                        link,
+                        cycle,
+                        flit.origin,
+                        flit.tag,
+                        fence.name()
+                        ));
+        foreach (LINK_PARENT[l])
+        if (LINK_PARENT[l] == child && (fence.ack_cycle[l] < 0 || fence.ack_cycle[l] >= cycle))
+          tb_log::error($sformatf(
+                        "link %0d cycle %0d: instance %0d acked %s before its child %0d",
+                        link,
+                        cycle,
+                        child,
+                        fence.name(),
+                        LINK_CHILD[l]
+                        ));
+      end
+
+      default: begin
+        if (upward) return;
+        fence = find(link, flit, cycle);
+        if (fence == null) return;
+        if (parent == ROOT_INSTANCE) begin
+          foreach (LINK_PARENT[l])
+          if (LINK_PARENT[l] == ROOT_INSTANCE &&
+              (fence.ack_cycle[l] < 0 || fence.ack_cycle[l] >= cycle))
+            tb_log::error($sformatf(
+                          "link %0d cycle %0d: done for %s before the root had the ack of instance %0d",
+                          link,
+                          cycle,
+                          fence.name(),
+                          LINK_CHILD[l]
+                          ));
+        end else begin
+          int above = link_above(parent);
+          if (fence.done_cycle[above] < 0 || fence.done_cycle[above] >= cycle)
+            tb_log::error($sformatf(
+                          "link %0d cycle %0d: done for %s forwarded before it reached instance %0d",
+                          link,
+                          cycle,
+                          fence.name(),
+                          parent
+                          ));
+        end
+        if (fence.done_cycle[link] >= 0)
+          tb_log::error($sformatf("link %0d: done for %s sent twice", link, fence.name()));
+        if (fence.order <= last_done[link])
+          tb_log::error($sformatf(
+                        "link %0d cycle %0d: done for %s, ordered %0d, after the done of apply %0d",
+                        link,
+                        cycle,
+                        fence.name(),
+                        fence.order,
+                        last_done[link]
+                        ));
+        else last_done[link] = fence.order;
+        fence.done_cycle[link] = cycle;
+      end
+    endcase
+  endfunction
+
+  // the origin answers once every node has acked, after the done reached it
+  function void fence_answered(int node, tb_item item);
+    tb_bcast fence = null;
+    int above = link_above(node);
+    longint cycle = item.valid_cycle;
+    foreach (outstanding[k])
+    if (outstanding[k].item == item && !outstanding[k].answered) fence = outstanding[k];
+    if (fence == null) begin
+      tb_log::error($sformatf(
+                    "instance %0d core %0d %s: broadcast fence answered in cycle %0d, never seen on the links",
+                    node,
+                    item.core,
+                    item.name,
+                    cycle
+                    ));
+      foreach (issued[node][i]) if (issued[node][i] == item) issued[node].delete(i);
+      return;
+    end
+    fence.answered = 1'b1;
+    answered_count++;
+    foreach (LINK_CHILD[l])
+    if (fence.apply_cycle[l] < 0 || fence.ack_cycle[l] < 0 || fence.ack_cycle[l] >= cycle)
+      tb_log::error($sformatf(
+                    "instance %0d: %s answered in cycle %0d before instance %0d acked it",
+                    node,
+                    fence.name(),
+                    cycle,
+                    LINK_CHILD[l]
+                    ));
+    if (above >= 0 && (fence.done_cycle[above] < 0 || fence.done_cycle[above] >= cycle))
+      tb_log::error($sformatf(
+                    "instance %0d: %s answered in cycle %0d before its done arrived",
+                    node,
+                    fence.name(),
+                    cycle
+                    ));
+  endfunction
+
+  function void final_check();
+    foreach (issued[i])
+    foreach (issued[i][f])
+    tb_log::error($sformatf(
+                  "instance %0d core %0d %s: broadcast fence never seen on the links",
+                  i,
+                  issued[i][f].core,
+                  issued[i][f].name
+                  ));
+    foreach (outstanding[k])
+    if (!outstanding[k].answered)
+      tb_log::error($sformatf("%s still outstanding at the end", outstanding[k].name()));
+    foreach (applies[l])
+    if (acked[l] != applies[l].size())
+      tb_log::error($sformatf(
+                    "link %0d: %0d applies, %0d acks at the end", l, applies[l].size(), acked[l]));
+  endfunction
+endclass
