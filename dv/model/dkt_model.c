@@ -982,6 +982,13 @@ static bool fence_covers(const dkt_request *req, uint64_t addr, uint64_t old, ui
     kind = SPACE_G;
     address = req->rs1 << 2;
   }
+  // every combined translation of the vmid dies, so a vs leaf change becomes visible as well
+  if (kind == SPACE_G && s->kind == SPACE_VS) {
+    bool old_leaf = !(old & PTE_V) || is_leaf(old);
+    bool new_leaf = !(value & PTE_V) || is_leaf(value);
+    if (!old_leaf || !new_leaf) return false;
+    return req->rs2_x0 || model.spaces[s->g_space].id == (req->rs2 & 0x3fff);
+  }
   if (s->kind != kind) return false;
   if (kind == SPACE_VS && model.spaces[s->g_space].id != vmid) return false;
 
@@ -998,6 +1005,10 @@ static bool fence_covers(const dkt_request *req, uint64_t addr, uint64_t old, ui
     if ((address >> shift) != (r->va >> shift)) return false;
   }
   return true;
+}
+
+bool dkt_model_covers(const dkt_request *req, uint64_t addr, uint64_t value) {
+  return fence_covers(req, addr & ~7ull, dkt_model_peek(addr & ~7ull), value);
 }
 
 int dkt_model_fence(const dkt_request *req) {
@@ -1107,6 +1118,27 @@ static uint32_t bind_changes(int instance, int64_t accept, int64_t answer) {
   return first ? first : model.version + 1;
 }
 
+// the bound changes that the matching old view leaves out, with the fence that binds each
+static void explain_binding(int instance, int64_t accept, int64_t answer, uint32_t matched) {
+  int shown = 0;
+  for (uint32_t v = matched + 1; v <= model.version && shown < 4; v++) {
+    const tracked_t *t = &model.tracked[v];
+    for (int k = 0; k < t->fence_count; k++) {
+      const fence_t *f = &model.fences[t->fences[k]];
+      if (!fence_binds(f, instance, accept, answer)) continue;
+      bool early = f->context && f->instance == instance && accept >= f->handshake + 2;
+      printf("  model: change %u at %014llx bound by fence %d (op %d rs1_x0 %d rs2_x0 %d broadcast %d, instance %d, "
+             "handshake %lld, answer %lld) through %s\n",
+             v, (unsigned long long)t->addr, t->fences[k], f->req.op, f->req.rs1_x0, f->req.rs2_x0, f->req.broadcast,
+             f->instance, (long long)f->handshake, (long long)f->answer,
+             early ? "its handshake plus two" : "its answer");
+      shown++;
+      break;
+    }
+  }
+  fflush(stdout);
+}
+
 // newest view first; 1 when an allowed view matches, 0 when none does, -1 when only a view that
 // a bound fence forbids matches
 int dkt_model_check(int instance, const dkt_request *req, int64_t accept, int64_t answer, const dkt_response *seen,
@@ -1132,6 +1164,7 @@ int dkt_model_check(int instance, const dkt_request *req, int64_t accept, int64_
     translate(req, w, false, &resp);
     if (same_response(&resp, seen)) {
       *version = w;
+      explain_binding(instance, accept, answer, w);
       return -1;
     }
   }
@@ -1282,6 +1315,15 @@ int dkt_model_build_world(int vms, int maps_per_space, int pages_per_map) {
 }
 
 int dkt_model_target_count(void) { return model.target_count; }
+
+int dkt_model_target(int index, int *space, int *g_space, uint64_t *va) {
+  if (index < 0 || index >= model.target_count) return -1;
+  *space = model.targets[index].space;
+  *va = model.targets[index].va;
+  const space_t *s = &model.spaces[*space];
+  *g_space = s->kind == SPACE_VS ? s->g_space : -1;
+  return s->kind;
+}
 
 static void fill_context(dkt_request *req, int space) {
   context_of(&model.spaces[space], &req->virt, &req->satp, &req->hgatp);

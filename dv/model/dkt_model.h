@@ -98,6 +98,7 @@ int dkt_model_fence(const dkt_request *req);
 
 // fences and checks per instance, cycles counted alike on every instance; a broadcast fence
 // reaches every instance, and answer cycles must not decrease between checks of one instance
+bool dkt_model_covers(const dkt_request *req, uint64_t addr, uint64_t value);
 int dkt_model_fence_issue(int instance, const dkt_request *req, int64_t cycle);
 void dkt_model_fence_answer(int fence, int64_t cycle);
 int dkt_model_fence_count(void);
@@ -110,6 +111,7 @@ int dkt_model_check(int instance, const dkt_request *req, int64_t accept, int64_
 int dkt_model_build_world(int vms, int maps_per_space, int pages_per_map);
 void dkt_model_random_request(int core, dkt_request *req);
 int dkt_model_target_count(void);
+int dkt_model_target(int index, int *space, int *g_space, uint64_t *va);
 
 // helpers shared with the self-test
 uint64_t dkt_model_rand(void);

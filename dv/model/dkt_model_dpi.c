@@ -184,6 +184,12 @@ int dkt_dpi_fence_issue(int instance, const svBitVecVal *request, long long cycl
   return dkt_model_fence_issue(instance, &req, (int64_t)cycle);
 }
 
+int dkt_dpi_covers(const svBitVecVal *request, long long addr, long long value) {
+  dkt_request req;
+  unpack_request(request, &req);
+  return dkt_model_covers(&req, (uint64_t)addr, (uint64_t)value);
+}
+
 void dkt_dpi_fence_answer(int fence, long long cycle) { dkt_model_fence_answer(fence, (int64_t)cycle); }
 
 int dkt_dpi_fence_count(void) { return dkt_model_fence_count(); }
@@ -215,6 +221,15 @@ void dkt_dpi_random_request(int core, svBitVecVal *bits) {
   dkt_model_random_request(core, &req);
   pack_request(&req, bits);
 }
+
+int dkt_dpi_target(int index, int *space, int *g_space, long long *va) {
+  uint64_t address = 0;
+  int kind = dkt_model_target(index, space, g_space, &address);
+  *va = (long long)address;
+  return kind;
+}
+
+int dkt_dpi_target_count(void) { return dkt_model_target_count(); }
 
 long long dkt_dpi_random_attr(int kind) { return (long long)dkt_model_random_attr(kind); }
 
