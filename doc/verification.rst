@@ -125,6 +125,136 @@ that started before the fence is found whether or not the tables changed.
        each followed by a fence that covers it before the next change. 20,000
        requests on two seeds and 100,000 on a third.
 
+Four-instance testbench
+-----------------------
+
+The testbench in ``dv/tree`` (top module ``tb_tree``) connects four instances
+as a shootdown tree two hops deep and reuses the core agents, AXI slave,
+scoreboard and model of the top-level testbench. Every instance has its own
+eight core agents, its own AXI slave and its own scoreboard, and all of them
+read the one memory image of the model and count cycles alike, so a broadcast
+fence is checked in every instance from the cycle in which its origin's core
+accepts the answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 18 54
+
+   * - Instance
+     - ``root``
+     - ``child_present``
+     - Position
+   * - 0
+     - 1
+     - 11
+     - root, child 1 on down-port 0, child 2 on down-port 1
+   * - 1
+     - 0
+     - 01
+     - middle node, child 3 on down-port 0
+   * - 2
+     - 0
+     - 00
+     - leaf below the root
+   * - 3
+     - 0
+     - 00
+     - leaf below instance 1, two hops from the root
+
+Flits pass from sender to receiver in the same cycle. The credit pulses of
+each link direction pass through a delay line of 0 to 64 cycles that a test
+sets while the link is idle, which holds the sender back as a slow receiver
+would. Ports without a link are tied off and must stay idle.
+
+A monitor on each link direction checks the following:
+
+* At most SDN_CREDITS flits of a class are in flight, counting the credits as
+  the sender sees them, and no credit is returned for a flit not sent.
+* Requests and acks travel up, applies and dones down, holds either way, and
+  the reserved bits are zero. Acks and dones carry only ``origin`` and
+  ``tag``, and a hold carries only the sender's id and its level.
+* A response-class flit is credited by its receiver within 4 cycles, because
+  that class is consumed on arrival.
+* Every hold message changes the level last sent on its link direction.
+
+A checker across the links follows every broadcast fence by origin and tag:
+
+* The request that leaves the origin carries the fence of one of its cores,
+  with the operand flags, the VMID of ``hgatp``, rs2 and the fenced page, and
+  a tag that no outstanding fence of that origin uses.
+* A middle node forwards a request only after it arrived, and the root sends
+  an apply only after the request reached it. Every link carries the applies
+  in the order in which the root first sent them.
+* A node sends an apply to both of its present children in the same cycle.
+* The k-th ack on a link names the k-th apply on that link, and a node acks
+  only after each of its children has acked.
+* The root sends a done only after both children have acked, and a node
+  forwards it only after it arrived. The origin answers its core only after
+  every link carried the apply and its ack, and, below the root, after the done
+  reached it. Dones follow the root order on every link, and by the end of a
+  test every link has carried the done of every answered fence.
+
+The scoreboards check translations against the model. A context fence binds
+its own instance for requests handshaken two or more cycles after it, and
+every fence binds each instance it reaches for responses accepted from its
+answer on. The model decides which table changes a fence covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and check
+   * - tree_smoke
+     - Random translations and local fences of every form on all four
+       instances. No flit may cross a link.
+   * - bcast_forms
+     - Each of the 16 fence forms (sfence.vma with V clear and set,
+       hfence.vvma, hfence.gvma, each with x0 or a value in rs1 and rs2) as a
+       broadcast from each instance, over a remapped page that every instance
+       holds in its L1 and L2 before the fence. After the answer the page is
+       translated again on the warm core and on a cold core of every instance.
+   * - bcast_random
+     - Translations on six cores and fences on two cores of every instance at
+       once, two thirds of them broadcast and most of those with a remap. At
+       least three origins must have broadcasts in flight at the same time.
+   * - bcast_backpressure
+     - Bursts of broadcasts from every instance with slow credit return on
+       one link below the middle node, on the up link of the middle node, and
+       on every link. Each phase must run its chosen link out of credit.
+   * - bcast_walkers_busy
+     - 24 cold nested walks per instance on 400-cycle memory keep all 16
+       walkers of every instance waiting on a read, while broadcasts of six
+       forms are issued from each instance in turn. Each must be answered
+       within 64 cycles of its handshake. The requirement's bound is applied
+       to the address forms as well as to the context forms.
+   * - bcast_local_effect
+     - Every context form, local and broadcast, at a leaf, the root and the
+       middle node, under a stream of L1 hits of the remapped page from six
+       cores. A probe handshaken two or more cycles after the fence must see
+       the new translation.
+   * - bcast_fill_race
+     - A cold walk in one instance while a broadcast from another remaps its
+       page, the fence handshake swept over the walk and cycle by cycle around
+       its end. Afterwards no instance may answer from the raced fill.
+   * - bcast_covered_response
+     - A core of another instance, of the origin's instance, or of the
+       instance of a local fence holds ready low on an old L1 hit of the
+       fenced page for 200 cycles. The fence must not be answered meanwhile,
+       and must be answered within 64 cycles once ready rises.
+   * - restart_limit
+     - A cold walk on 40-cycle memory while another core fences its context
+       every 30 cycles, locally in the walking instance or at the root, and as
+       broadcasts from another instance. Broadcast address fences from two
+       instances on a page that a third keeps missing. The miss must be
+       answered within the response bound grown by RESTART_LIMIT walks (and
+       one walk for each broadcast that can be in flight elsewhere), and a
+       restart hold must cross the links.
+   * - tree_reset
+     - Random traffic with broadcasts, reset of all four instances while an
+       apply is on its way down, and a broadcast fence and a translation
+       offered on every instance in the first cycle after reset.
+
 Unit testbenches
 ----------------
 

@@ -68,13 +68,15 @@ class tb_tree_env;
   // Fence answers of every instance reach the model ahead of the translations answered in the
   // same cycle anywhere in the tree, because a broadcast binds all four from its answer cycle.
   function void sample_instances();
+    bit fence_first[NUM_INSTANCES][NUM_CORES];
     if (in_reset()) begin
       foreach (envs[i]) envs[i].sample();
       return;
     end
     foreach (envs[i]) foreach (envs[i].cores[c]) envs[i].sample_accept(c);
-    foreach (envs[i]) foreach (envs[i].cores[c]) envs[i].sample_response(c, 1'b1);
-    foreach (envs[i]) foreach (envs[i].cores[c]) envs[i].sample_response(c, 1'b0);
+    foreach (envs[i]) foreach (envs[i].cores[c]) fence_first[i][c] = envs[i].fence_response(c);
+    foreach (envs[i]) foreach (envs[i].cores[c]) if (fence_first[i][c]) envs[i].sample_response(c);
+    foreach (envs[i]) foreach (envs[i].cores[c]) if (!fence_first[i][c]) envs[i].sample_response(c);
     foreach (envs[i]) begin
       tb_env instance_env = envs[i];
       instance_env.axi.sample(cycle, instance_env.vif.axi_ar_valid, instance_env.vif.axi_ar,

@@ -12,8 +12,8 @@ package tb_tree_pkg;
   localparam logic [NUM_CHILDREN-1:0] CHILD_PRESENT[NUM_INSTANCES] = '{2'b11, 2'b01, 2'b00, 2'b00};
 
   // credit pulse bits of the two message classes
-  localparam int CLASS_REQUEST = 0;
-  localparam int CLASS_RESPONSE = 1;
+  localparam int CLASS_REQUEST = int'(SDN_CLASS_REQUEST);
+  localparam int CLASS_RESPONSE = int'(SDN_CLASS_RESPONSE);
 
   // cycles from a response-class flit's arrival to its credit at the receiver
   localparam int RESPONSE_CREDIT_LIMIT = 4;

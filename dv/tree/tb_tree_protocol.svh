@@ -29,13 +29,15 @@ function automatic string msg_name(sdn_msg_e msg);
     SDN_MSG_REQUEST: return "request";
     SDN_MSG_APPLY: return "apply";
     SDN_MSG_ACK: return "ack";
-    default: return "done";
+    SDN_MSG_DONE: return "done";
+    SDN_MSG_HOLD: return "hold";
+    default: return "undefined message";
   endcase
 endfunction
 
 function automatic string describe_flit(sdn_flit_t flit);
   return $sformatf(
-      "%s origin %0d tag %0d op %s virt %0d rs1_x0 %0d rs2_x0 %0d vmid %0d rs2 %h page %h",
+      "%s origin %0d tag %0d op %s virt %0d rs1_x0 %0d rs2_x0 %0d vmid %0d rs2 %h page %h hold %0d",
       msg_name(
           flit.msg
       ),
@@ -47,7 +49,8 @@ function automatic string describe_flit(sdn_flit_t flit);
       flit.rs2_x0,
       flit.vmid,
       flit.rs2,
-      flit.page
+      flit.page,
+      flit.hold
   );
 endfunction
 
@@ -133,8 +136,8 @@ class tb_link_monitor;
     if (valid) begin
       bit request_class = is_request_class(flit.msg);
       int c = request_class ? CLASS_REQUEST : CLASS_RESPONSE;
-      bit allowed = upward ? flit.msg inside {SDN_MSG_REQUEST, SDN_MSG_ACK} :
-          flit.msg inside {SDN_MSG_APPLY, SDN_MSG_DONE};
+      bit allowed = flit.msg == SDN_MSG_HOLD || (upward ? flit.msg inside {SDN_MSG_REQUEST, SDN_MSG_ACK} :
+          flit.msg inside {SDN_MSG_APPLY, SDN_MSG_DONE});
       if (!allowed)
         tb_log::error(
             $sformatf(
@@ -220,11 +223,14 @@ class tb_tree_protocol;
   tb_bcast applies[NUM_LINKS][$];
   int acked[NUM_LINKS];
   int last_done[NUM_LINKS];
+  bit hold_level[NUM_LINKS][2];
+  longint holds_raised;
   tb_item issued[NUM_INSTANCES][$];
   longint answered_count;
 
   function new();
     answered_count = 0;
+    holds_raised   = 0;
     reset();
   endfunction
 
@@ -235,6 +241,8 @@ class tb_tree_protocol;
       applies[l].delete();
       acked[l] = 0;
       last_done[l] = -1;
+      hold_level[l][0] = 1'b0;
+      hold_level[l][1] = 1'b0;
     end
     foreach (issued[i]) issued[i].delete();
   endfunction
@@ -297,6 +305,47 @@ class tb_tree_protocol;
     tb_bcast fence;
     int parent = LINK_PARENT[link];
     int child = LINK_CHILD[link];
+    sdn_flit_t fields = flit;
+    fields.msg = SDN_MSG_REQUEST;
+    fields.origin = '0;
+    fields.tag = '0;
+    if (flit.msg == SDN_MSG_HOLD) begin
+      fields.hold = 1'b0;
+      if (int'(flit.origin) != (upward ? child : parent))
+        tb_log::error($sformatf(
+                      "link %0d: hold carries origin %0d, sent by instance %0d",
+                      link,
+                      flit.origin,
+                      upward ? child : parent
+                      ));
+      if (fields != '0)
+        tb_log::error(
+            $sformatf(
+            "link %0d: hold with fields other than its level set: %s", link, describe_flit(flit)));
+      if (flit.hold == hold_level[link][upward])
+        tb_log::error($sformatf(
+                      "link %0d cycle %0d: hold message that does not change the hold (%0d)",
+                      link,
+                      cycle,
+                      flit.hold
+                      ));
+      hold_level[link][upward] = flit.hold;
+      if (flit.hold) holds_raised++;
+      return;
+    end
+    if (flit.hold)
+      tb_log::error($sformatf("link %0d: hold bit set in %s", link, describe_flit(flit)));
+    if ((flit.msg == SDN_MSG_ACK || flit.msg == SDN_MSG_DONE) && fields != '0)
+      tb_log::error($sformatf(
+                    "link %0d: %s carries more than origin and tag: %s",
+                    link,
+                    msg_name(
+                        flit.msg
+                    ),
+                    describe_flit(
+                        flit
+                    )
+                    ));
     case (flit.msg)
       SDN_MSG_REQUEST: begin
         if (!upward) return;
@@ -390,6 +439,16 @@ class tb_tree_protocol;
                         ));
         if (fence.apply_cycle[link] >= 0)
           tb_log::error($sformatf("link %0d: %s applied twice", link, fence.name()));
+        foreach (LINK_PARENT[l])
+        if (l != link && LINK_PARENT[l] == parent && fence.apply_cycle[l] >= 0 &&
+            fence.apply_cycle[l] != cycle)
+          tb_log::error($sformatf(
+                        "instance %0d sent the apply of %s to its children in cycles %0d and %0d",
+                        parent,
+                        fence.name(),
+                        fence.apply_cycle[l],
+                        cycle
+                        ));
         fence.apply_cycle[link] = cycle;
         applies[link].push_back(fence);
       end
@@ -425,7 +484,7 @@ class tb_tree_protocol;
                         ));
       end
 
-      default: begin
+      SDN_MSG_DONE: begin
         if (upward) return;
         fence = find(link, flit, cycle);
         if (fence == null) return;
@@ -465,6 +524,8 @@ class tb_tree_protocol;
         else last_done[link] = fence.order;
         fence.done_cycle[link] = cycle;
       end
+
+      default: ;
     endcase
   endfunction
 
@@ -518,6 +579,13 @@ class tb_tree_protocol;
     foreach (outstanding[k])
     if (!outstanding[k].answered)
       tb_log::error($sformatf("%s still outstanding at the end", outstanding[k].name()));
+    foreach (outstanding[k])
+    foreach (outstanding[k].done_cycle[l])
+    if (outstanding[k].answered && outstanding[k].done_cycle[l] < 0)
+      tb_log::error($sformatf("link %0d: no done for %s", l, outstanding[k].name()));
+    foreach (hold_level[l])
+    if (hold_level[l][0] || hold_level[l][1])
+      tb_log::error($sformatf("link %0d: hold still raised at the end", l));
     foreach (applies[l])
     if (acked[l] != applies[l].size())
       tb_log::error($sformatf(

@@ -229,6 +229,7 @@ class tb_restart_limit_test extends tb_tree_test;
     tb_tree_fence open[$];
     longint offered[$];
 
+    longint holds_before = tree.protocol.holds_raised;
     item = tree.send(victim, 0, miss, {"miss under ", name});
     while (item.accept_cycle < 0 && !tree.hung()) @(posedge tree.envs[0].vif.clk);
     start = tree.cycle;
@@ -273,6 +274,8 @@ class tb_restart_limit_test extends tb_tree_test;
                    issued,
                    longest_hold
                    ));
+    if (tree.protocol.holds_raised == holds_before)
+      tb_log::error($sformatf("cover: %s raised no restart hold on the links", name));
     if (item.answered)
       tb_log::measure($sformatf("restart_limit_miss_latency_%s", name), $sformatf(
                       "%0d", item.valid_cycle - item.accept_cycle));
