@@ -7,8 +7,5 @@ lint_off -rule UNUSEDSIGNAL -file "*tb_dut_if.sv"
 
 // With four instances dkt_top is not inlined, and Verilator then reports function arguments of
 // dkt_sdn that share a name with a dkt_top signal. The RTL lint of dkt_top does not report them.
-lint_off -rule VARHIDDEN -file "*rtl/sdn/dkt_sdn.sv" -match "*'fence'*"
-lint_off -rule VARHIDDEN -file "*rtl/sdn/dkt_sdn.sv" -match "*'cmd'*"
-
-// the four instances share one copy of the model code
-no_inline -module "dkt_top"
+lint_off -rule VARHIDDEN -file "*rtl/sdn/dkt_sdn*.sv" -match "*'fence'*"
+lint_off -rule VARHIDDEN -file "*rtl/sdn/dkt_sdn*.sv" -match "*'cmd'*"

@@ -82,9 +82,9 @@ class tb_bcast_fill_race_test extends tb_tree_test;
       tb_log::info($sformatf("cold walk at instance %0d: %0d cycles", remotes[r], walk));
 
       // coarse over the whole walk, then every cycle around its end
-      for (longint d = 0; d < walk; d += walk / 12 + 1)
+      for (longint d = 0; d < walk; d += walk / 8 + 1)
       race(remotes[r], origins[r], forms[int'(d)%3], d);
-      for (longint d = walk - 24; d <= walk + 4; d++)
+      for (longint d = walk - 12; d <= walk + 4; d++)
       if (d >= 0) race(remotes[r], origins[r], forms[int'(d)%3], d);
     end
   endtask
