@@ -102,9 +102,13 @@ module tb_top;
   ))
   else $error("testbench changed r before it was accepted");
 
+  // Async reset flops hold their random initial value until the first edge, because reset is
+  // already low at time 0 and gives no negedge, so link outputs are checked from the second edge.
+  bit after_first_edge;
+
   // shootdown links stay idle without a tree
   sdn_idle :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!after_first_edge)
     !dut_if.up_tx_valid && dut_if.down_tx_valid == '0 && dut_if.up_rx_credit == '0 &&
     dut_if.down_rx_credit == '0)
   else $error("shootdown link active in a lone instance");
@@ -115,6 +119,10 @@ module tb_top;
     string name;
     longint unsigned seed;
 
+    after_first_edge = 1'b0;
+    fork
+      @(posedge clk) after_first_edge = 1'b1;
+    join_none
     dut_if.rst_n = 1'b0;
     dut_if.core_req_valid = '0;
     dut_if.core_req = '0;

@@ -708,8 +708,8 @@ module tb_wsched;
     walker_ctx[start.walker] = head.ctx_idx;
     walker_vpn[start.walker] = head.vpn;
     serial_result[serial] = '0;
-    serial_result[serial].fault_gpa = GPA_W'(serial);
-    serial_result[serial].gppn = head.vpn;
+    serial_result[serial].fault_gpa = PA_W'(serial);
+    serial_result[serial].gppn = PPN_W'(head.vpn);
     serial_result[serial].data.ppn = PPN_W'({random_below(1 << 30), 14'(serial)});
   endfunction
 
