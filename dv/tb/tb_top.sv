@@ -121,7 +121,10 @@ module tb_top;
 
     after_first_edge = 1'b0;
     fork
-      @(posedge clk) after_first_edge = 1'b1;
+      begin
+        @(posedge clk);
+        @(negedge clk) after_first_edge = 1'b1;
+      end
     join_none
     dut_if.rst_n = 1'b0;
     dut_if.core_req_valid = '0;

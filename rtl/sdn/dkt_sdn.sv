@@ -58,11 +58,11 @@ module dkt_sdn
   localparam int unsigned WAIT_DEPTH = 8;
   localparam int unsigned RETRY_GAP = 16;
   localparam int unsigned RETRY_GAP_W = $clog2(RETRY_GAP);
-  localparam int unsigned RING_DEPTH = 32;
-  localparam int unsigned RING_SLOT_W = $clog2(RING_DEPTH);
+  localparam int unsigned TRACK_DEPTH = 32;
+  localparam int unsigned TRACK_SLOT_W = $clog2(TRACK_DEPTH);
   localparam int unsigned DRAIN_INDEX_W = $clog2(DRAIN_DEPTH);
 
-  // a core fence, an own broadcast fence (slot is its tag) or a tree apply (slot is its ring slot)
+  // a core fence, an own broadcast fence (slot is its tag) or a tree apply (slot is its track slot)
   typedef enum logic [1:0] {
     OWNER_LOCAL = 2'd0,
     OWNER_OWN   = 2'd1,
@@ -73,7 +73,7 @@ module dkt_sdn
     owner_kind_e kind;
     logic [CORE_W-1:0] core;
     logic [REQ_ID_W-1:0] id;
-    logic [RING_SLOT_W-1:0] slot;
+    logic [TRACK_SLOT_W-1:0] slot;
   } fence_owner_t;
 
   typedef struct packed {
@@ -184,7 +184,7 @@ module dkt_sdn
   logic [SDN_TAG_W-1:0] tag;
   logic tree_valid;
   fence_req_t tree_fence;
-  logic [RING_SLOT_W-1:0] tree_slot;
+  logic [TRACK_SLOT_W-1:0] tree_slot;
   logic [$clog2(DRAIN_DEPTH+1)-1:0] drain_count;
 
   // the two fences in flight may both end up parked
@@ -205,7 +205,7 @@ module dkt_sdn
           kind: fence_i[source].broadcast ? OWNER_OWN : OWNER_LOCAL,
           core: CORE_W'(source),
           id: fence_i[source].id,
-          slot: fence_i[source].broadcast ? RING_SLOT_W'(tag) : '0
+          slot: fence_i[source].broadcast ? TRACK_SLOT_W'(tag) : '0
       };
     end
     source_valid[RETRY_SOURCE] = park_valid && retry_wait_q == '0;
@@ -385,7 +385,7 @@ module dkt_sdn
   logic [REQ_ID_W-1:0] answer_id;
 
   dkt_sdn_tree #(
-    .RING_DEPTH(RING_DEPTH)
+    .TRACK_DEPTH(TRACK_DEPTH)
   ) u_tree (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),

@@ -3,9 +3,9 @@
 module dkt_sdn_tree
   import dkt_pkg::*;
 #(
-  parameter  int unsigned RING_DEPTH  = 32,
+  parameter  int unsigned TRACK_DEPTH  = 32,
   parameter  int unsigned APPLY_DEPTH = 4,
-  localparam int unsigned RING_SLOT_W = $clog2(RING_DEPTH)
+  localparam int unsigned TRACK_SLOT_W = $clog2(TRACK_DEPTH)
 ) (
   input logic   clk_i,
   input logic   rst_ni,
@@ -23,11 +23,11 @@ module dkt_sdn_tree
   output logic                         apply_valid_o,
   input  logic                         apply_pop_i,
   output fence_req_t                   apply_fence_o,
-  output logic       [RING_SLOT_W-1:0] apply_slot_o,
+  output logic       [TRACK_SLOT_W-1:0] apply_slot_o,
 
   // local completion
   input logic                   local_done_i,
-  input logic [RING_SLOT_W-1:0] local_done_slot_i,
+  input logic [TRACK_SLOT_W-1:0] local_done_slot_i,
   input logic                   own_done_i,
   input logic [  SDN_TAG_W-1:0] own_done_tag_i,
 
@@ -65,7 +65,7 @@ module dkt_sdn_tree
 
   typedef struct packed {
     fence_req_t fence;
-    logic [RING_SLOT_W-1:0] slot;
+    logic [TRACK_SLOT_W-1:0] slot;
   } apply_entry_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -210,8 +210,8 @@ module dkt_sdn_tree
   logic [SDN_TAGS-1:0] own_complete_q;
   tag_owner_t [SDN_TAGS-1:0] tag_owner_q;
   logic [SDN_TAGS-1:0] tag_grant;
-  logic ring_answer;
-  logic [SDN_TAG_W-1:0] ring_answer_tag;
+  logic track_answer;
+  logic [SDN_TAG_W-1:0] track_answer_tag;
 
   dkt_find_first #(
     .WIDTH(SDN_TAGS)
@@ -236,15 +236,15 @@ module dkt_sdn_tree
       if (own_done_i) begin
         own_complete_q[own_done_tag_i] <= 1'b1;
       end
-      if (ring_answer) begin
-        tag_busy_q[ring_answer_tag] <= 1'b0;
+      if (track_answer) begin
+        tag_busy_q[track_answer_tag] <= 1'b0;
       end
     end
   end
 
-  assign answer_o = ring_answer;
-  assign answer_core_o = tag_owner_q[ring_answer_tag].core;
-  assign answer_id_o = tag_owner_q[ring_answer_tag].id;
+  assign answer_o = track_answer;
+  assign answer_core_o = tag_owner_q[track_answer_tag].core;
+  assign answer_id_o = tag_owner_q[track_answer_tag].id;
 
   // own requests, never more than the tags
   logic own_valid;
@@ -305,8 +305,8 @@ module dkt_sdn_tree
   logic apply_room;
   logic apply_push_ready;
   logic apply_fire;
-  logic ring_full;
-  logic [RING_SLOT_W-1:0] ring_slot;
+  logic track_full;
+  logic [TRACK_SLOT_W-1:0] track_slot;
   logic [$clog2(APPLY_DEPTH+1)-1:0] apply_count;
   apply_entry_t apply_entry;
   apply_entry_t apply_push;
@@ -314,10 +314,10 @@ module dkt_sdn_tree
   assign source_valid = root ? order_found : up_req_valid;
   assign source_flit = root ? order_flit[order_index] : up_req_flit;
   assign source_own = source_flit.origin == strap_i.instance_id;
-  assign apply_room = !ring_full && (present & ~down_tx_req_ready) == '0
+  assign apply_room = !track_full && (present & ~down_tx_req_ready) == '0
       && (source_own || apply_push_ready);
   assign apply_fire = source_valid && apply_room;
-  assign apply_push = '{fence: apply_fence(source_flit), slot: ring_slot};
+  assign apply_push = '{fence: apply_fence(source_flit), slot: track_slot};
 
   assign order_fire = root ? apply_fire : order_found && up_tx_req_ready;
   assign own_pop = order_fire && order_grant[OWN_SOURCE];
@@ -369,9 +369,9 @@ module dkt_sdn_tree
     assign child_ack[child] = down_rsp_valid[child] && down_rsp_flit[child].msg == SDN_MSG_ACK;
   end
 
-  dkt_sdn_ring #(
-    .DEPTH(RING_DEPTH)
-  ) u_ring (
+  dkt_sdn_track #(
+    .DEPTH(TRACK_DEPTH)
+  ) u_track (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .root_i            (root),
@@ -380,8 +380,8 @@ module dkt_sdn_tree
     .push_origin_i     (source_flit.origin),
     .push_tag_i        (source_flit.tag),
     .push_own_i        (source_own),
-    .push_slot_o       (ring_slot),
-    .full_o            (ring_full),
+    .push_slot_o       (track_slot),
+    .full_o            (track_full),
     .local_done_i      (local_done_i),
     .local_done_slot_i (local_done_slot_i),
     .own_complete_i    (own_complete_q),
@@ -395,8 +395,8 @@ module dkt_sdn_tree
     .done_valid_o      (done_valid),
     .done_ready_i      (done_ready),
     .done_flit_o       (done_flit),
-    .answer_o          (ring_answer),
-    .answer_tag_o      (ring_answer_tag)
+    .answer_o          (track_answer),
+    .answer_tag_o      (track_answer_tag)
   );
 
   // restart hold across the tree
@@ -473,7 +473,7 @@ module dkt_sdn_tree
   `DKT_ASSERT(OwnDoneBusy,
               !own_done_i || (tag_busy_q[own_done_tag_i] && !own_complete_q[own_done_tag_i]))
   `DKT_ASSERT(AnswerBusy,
-              !ring_answer || (tag_busy_q[ring_answer_tag] && own_complete_q[ring_answer_tag]))
+              !track_answer || (tag_busy_q[track_answer_tag] && own_complete_q[track_answer_tag]))
   `DKT_ASSERT(OwnApplyOutstanding, !(apply_fire && source_own) || tag_busy_q[source_flit.tag])
   `DKT_ASSERT(RootOwnOnlyFromQueue,
               !(root && apply_fire && !order_grant[OWN_SOURCE]) || !source_own)

@@ -1,10 +1,10 @@
 `include "dkt_assert.svh"
 
-module dkt_sdn_ring
+module dkt_sdn_track
   import dkt_pkg::*;
 #(
   parameter int unsigned DEPTH = 32,
-  localparam int unsigned RING_SLOT_W = $clog2(DEPTH)
+  localparam int unsigned TRACK_SLOT_W = $clog2(DEPTH)
 ) (
   input logic                    clk_i,
   input logic                    rst_ni,
@@ -16,12 +16,12 @@ module dkt_sdn_ring
   input  logic [     INST_W-1:0] push_origin_i,
   input  logic [  SDN_TAG_W-1:0] push_tag_i,
   input  logic                   push_own_i,
-  output logic [RING_SLOT_W-1:0] push_slot_o,
+  output logic [TRACK_SLOT_W-1:0] push_slot_o,
   output logic                   full_o,
 
   // local completion
   input logic                   local_done_i,
-  input logic [RING_SLOT_W-1:0] local_done_slot_i,
+  input logic [TRACK_SLOT_W-1:0] local_done_slot_i,
   input logic [   SDN_TAGS-1:0] own_complete_i,
 
   // acks from the children and dones from the parent
@@ -45,15 +45,15 @@ module dkt_sdn_ring
   output logic [SDN_TAG_W-1:0] answer_tag_o
 );
 
-  localparam int unsigned PTR_W = RING_SLOT_W + 1;
+  localparam int unsigned PTR_W = TRACK_SLOT_W + 1;
 
   typedef struct packed {
     logic [INST_W-1:0] origin;
     logic [SDN_TAG_W-1:0] tag;
     logic own;
-  } ring_entry_t;
+  } track_entry_t;
 
-  ring_entry_t [DEPTH-1:0] entry_q;
+  track_entry_t [DEPTH-1:0] entry_q;
   logic [DEPTH-1:0] local_done_q;
   logic [PTR_W-1:0] write_q;
   logic [PTR_W-1:0] free_q;
@@ -64,11 +64,11 @@ module dkt_sdn_ring
   logic [PTR_W-1:0] done_level;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [RING_SLOT_W-1:0] slot_of(logic [PTR_W-1:0] pointer);
-    return pointer[RING_SLOT_W-1:0];
+  function automatic logic [TRACK_SLOT_W-1:0] slot_of(logic [PTR_W-1:0] pointer);
+    return pointer[TRACK_SLOT_W-1:0];
   endfunction
 
-  function automatic sdn_flit_t response(sdn_msg_e msg, ring_entry_t entry);
+  function automatic sdn_flit_t response(sdn_msg_e msg, track_entry_t entry);
     sdn_flit_t flit;
     flit = '0;
     flit.msg = msg;
@@ -79,10 +79,10 @@ module dkt_sdn_ring
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign push_slot_o = slot_of(write_q);
-  assign full_o = (write_q ^ free_q) == {1'b1, {RING_SLOT_W{1'b0}}};
+  assign full_o = (write_q ^ free_q) == {1'b1, {TRACK_SLOT_W{1'b0}}};
 
   // ack head: local apply and every present child
-  ring_entry_t head;
+  track_entry_t head;
   logic head_pending;
   logic [NUM_CHILDREN:0] head_parts;
   logic head_complete;
@@ -113,7 +113,7 @@ module dkt_sdn_ring
   assign done_level = root_i ? ack_q : done_q;
 
   // origin answer, at the root on completion and elsewhere on the done
-  ring_entry_t done_entry;
+  track_entry_t done_entry;
   assign done_entry = entry_q[slot_of(done_q)];
 
   always_comb begin
@@ -128,7 +128,7 @@ module dkt_sdn_ring
     end
   end
 
-  // dones toward the children, in ring order
+  // dones toward the children, in apply order
   logic [NUM_CHILDREN-1:0] done_fire;
 
   for (genvar child = 0; child < NUM_CHILDREN; child++) begin : g_done
@@ -193,7 +193,7 @@ module dkt_sdn_ring
 
   for (genvar child = 0; child < NUM_CHILDREN; child++) begin : g_check
     /* verilator lint_off UNUSEDSIGNAL */
-    ring_entry_t acked;
+    track_entry_t acked;
     /* verilator lint_on UNUSEDSIGNAL */
     assign acked = entry_q[slot_of(child_ack_q[child])];
     `DKT_ASSERT(AckFromPresentChild, !child_ack_i[child] || child_present_i[child])
