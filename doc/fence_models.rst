@@ -101,7 +101,7 @@ The pipeline model leaves out a second context register, the other page sizes an
 Tree model
 ----------
 
-The root (instance 0) has two children (1 and 2), and each instance has its core, the own-request queue, the apply buffer, the ring of applies, the drain queue of its fence unit and one slice. The model follows dkt_sdn message by message. A broadcast fence takes effect at its origin when it is handshaken and raises a drain there, goes up as a request, is ordered at the root, and comes down as an apply. An instance takes an apply only with a request credit toward each child, room in its ring and room for the local apply, sends it to every child at once, and applies it unless it is the origin, which counts the completion of its own apply instead. The ring counts acks per child, sends acks in ring order once the local apply is complete and every child has acked, and forwards dones in ring order. The root completes an apply when it holds every ack. Each drain waits until the slice's response, if one was valid when the fence took effect, has been accepted by the core. Every rule fires in any order, so the model covers every arbitration that the RTL may choose.
+The root (instance 0) has two children (1 and 2), and each instance has its core, the own-request queue, the apply buffer, the table of applies in flight, the drain queue of its fence unit and one slice. The model follows dkt_sdn message by message. A broadcast fence takes effect at its origin when it is handshaken and raises a drain there, goes up as a request, is ordered at the root, and comes down as an apply. An instance takes an apply only with a request credit toward each child, room in its apply table and room for the local apply, sends it to every child at once, and applies it unless it is the origin, which counts the completion of its own apply instead. The apply table counts acks per child, sends acks in apply order once the local apply is complete and every child has acked, and forwards dones in apply order. The root completes an apply when it holds every ack. Each drain waits until the slice's response, if one was valid when the fence took effect, has been accepted by the core. Every rule fires in any order, so the model covers every arbitration that the RTL may choose.
 
 =========================== =============================================================
 Size                        Value
@@ -109,7 +109,7 @@ Size                        Value
 Instances                   3 (root with two children)
 Origins                     the root and instance 2, one tag each
 Link credits                1 per class and direction
-Ring entries                2 per instance
+Apply table entries         2 per instance
 Drain queue                 2 per instance
 Slices holding a response   1 (instance 1), the others drain at once
 Apply buffer                none, an apply is granted as it is taken
@@ -120,7 +120,7 @@ The model checks the following.
 * Credits are conserved on every link and class, no flit is sent without a credit, and no counter overflows.
 * No slice holds a response that was valid when a fence took effect once that fence has been answered.
 * A fence is answered only after every instance has applied it, and no instance applies it twice.
-* Every ack and every done meets an outstanding apply in ring order, and every request-class and response-class message meets a state that expects it.
+* Every ack and every done meets an outstanding apply in apply order, and every request-class and response-class message meets a state that expects it.
 * Every broadcast fence is answered and the tree drains (liveness).
 
 The tree model leaves out the depth of the real tree (a middle instance that forwards requests and dones), more than one tag per origin, the restart hold, the apply buffer, epoch floors and retries, and the probes of the SRAM arrays, which complete like a drain. Taking the apply buffer, a response slice in every instance and the hold into the same model ran past five minutes. The four-instance unit testbench covers the middle instance, 16 tags per origin, the apply buffer, retries and probes.
@@ -160,7 +160,7 @@ Each rule below holds in both models as they stand. Removing any of the rules ma
 15. A fence, local or applied from the tree, completes in an instance only when every slice has answered the drain raised on its apply edge and its probes are done. A slice answers a drain once every response valid on its port or already formed at that edge has been accepted.
 16. An instance acks an apply only when its own apply is complete and every present child has acked it. The root completes an apply on the same condition.
 17. The origin does not apply its own fence when the apply comes back. It counts the completion of the apply made at the handshake.
-18. Acks leave each instance in ring order and dones follow the same order, so a child's acks are matched by a count, and a done by the oldest acked entry.
+18. Acks leave each instance in apply order and dones follow the same order, so a child's acks are matched by a count, and a done by the oldest acked entry.
 19. Responses are consumed on arrival and their credits return at once. An instance takes an apply only with a request credit toward every present child and room for it, and the fence unit never waits for a credit because the own-request queue has one entry per tag.
 20. An instance sends the OR of its own restart hold and its children's last holds up when it changes, the root sends that OR of the whole tree down, and every instance holds new core fences while its own hold, a child's hold or its parent's hold is raised. Hold changes go ahead of acks and dones on a link.
 

@@ -1,12 +1,12 @@
 -- three instances of the shootdown tree, each with its core, the apply buffer,
--- the tree ring and the drain queue of its fence unit, and one slice that holds
+-- the apply table and the drain queue of its fence unit, and one slice that holds
 -- a response; the restart hold is in dkt_sdn_hold.m
 
 const
   N: 3;
   TAGS: 1;
   CREDITS: 1;
-  RING: 2;
+  TRACK: 2;
   APPLY_DEPTH: 1;
 
   -- false: a tree apply is granted as it is taken, so it never waits in the link buffer
@@ -26,8 +26,8 @@ type
   port_t: 0..1;
   tag_t: 0..TAGS-1;
   fid_t: 0..N*TAGS-1;
-  ring_t: 0..RING-1;
-  ring_count_t: 0..RING;
+  track_t: 0..TRACK-1;
+  track_count_t: 0..TRACK;
   dir_e: enum { UP, DOWN };
   class_e: enum { C_REQ, C_RSP };
   msg_e: enum { M_REQUEST, M_APPLY, M_ACK, M_DONE };
@@ -46,7 +46,7 @@ type
     back: 0..CREDITS;
   end;
 
-  ring_rec_t: record
+  track_rec_t: record
     origin: node_t;
     tag: tag_t;
     own: boolean;
@@ -56,7 +56,7 @@ type
   drain_rec_t: record
     own: boolean;
     tag: tag_t;
-    slot: ring_t;
+    slot: track_t;
     blocked: boolean;
   end;
 
@@ -68,17 +68,17 @@ type
     upq_n: 0..TAGS;
 
     -- tree applies waiting for the fence grant
-    applyq: array [0..APPLY_DEPTH-1] of ring_t;
+    applyq: array [0..APPLY_DEPTH-1] of track_t;
     applyq_n: 0..APPLY_DEPTH;
 
-    -- tree ring, counts run from the head
-    ring: array [ring_t] of ring_rec_t;
-    head: ring_t;
-    count: ring_count_t;
-    n_ack: ring_count_t;
-    n_done: ring_count_t;
-    child_ack: array [port_t] of ring_count_t;
-    child_done: array [port_t] of ring_count_t;
+    -- apply table, counts run from the head
+    track: array [track_t] of track_rec_t;
+    head: track_t;
+    count: track_count_t;
+    n_ack: track_count_t;
+    n_done: track_count_t;
+    child_ack: array [port_t] of track_count_t;
+    child_done: array [port_t] of track_count_t;
 
     -- drain requests in order, one slice
     drains: array [0..DRAIN_DEPTH-1] of drain_rec_t;
@@ -132,15 +132,15 @@ begin
   if CHAIN then return n + 1; else return k + 1; end;
 end;
 
-function ring_at(n: node_t; offset: ring_count_t): ring_t;
+function track_at(n: node_t; offset: track_count_t): track_t;
 begin
-  return (inst[n].head + offset) % RING;
+  return (inst[n].head + offset) % TRACK;
 end;
 
-function local_complete(n: node_t; offset: ring_count_t): boolean;
-var r: ring_rec_t;
+function local_complete(n: node_t; offset: track_count_t): boolean;
+var r: track_rec_t;
 begin
-  r := inst[n].ring[ring_at(n, offset)];
+  r := inst[n].track[track_at(n, offset)];
   if r.own then return inst[n].own_complete[r.tag]; else return r.local_done; end;
 end;
 
@@ -198,7 +198,7 @@ begin
 end;
 
 -- fence takes effect at node n, drain raised on the same edge
-procedure take_effect(n: node_t; f: fid_t; own: boolean; t: tag_t; slot: ring_t);
+procedure take_effect(n: node_t; f: fid_t; own: boolean; t: tag_t; slot: track_t);
 var d: drain_rec_t;
 begin
   assert !applied[n][f] "fence applied twice in one instance";
@@ -227,14 +227,14 @@ end;
 
 -- the apply stage, at the root for an ordered request and elsewhere for an apply
 procedure accept_apply(n: node_t; o: node_t; t: tag_t);
-var slot: ring_t;
+var slot: track_t;
 var m: msg_t;
 begin
-  slot := ring_at(n, inst[n].count);
-  inst[n].ring[slot].origin := o;
-  inst[n].ring[slot].tag := t;
-  inst[n].ring[slot].own := o = n;
-  inst[n].ring[slot].local_done := false;
+  slot := track_at(n, inst[n].count);
+  inst[n].track[slot].origin := o;
+  inst[n].track[slot].tag := t;
+  inst[n].track[slot].own := o = n;
+  inst[n].track[slot].local_done := false;
   inst[n].count := inst[n].count + 1;
   if o = n then
     assert inst[n].busy[t] "own apply without an own fence outstanding";
@@ -254,15 +254,15 @@ end;
 
 function apply_room(n: node_t; o: node_t): boolean;
 begin
-  return inst[n].count < RING & children_can_send(n, C_REQ)
+  return inst[n].count < TRACK & children_can_send(n, C_REQ)
          & (o = n | APPLY_BUFFER & inst[n].applyq_n < APPLY_DEPTH
             | !APPLY_BUFFER & inst[n].drains_n < DRAIN_DEPTH);
 end;
 
-procedure ring_pop(n: node_t);
+procedure track_pop(n: node_t);
 begin
-  clear inst[n].ring[inst[n].head];
-  inst[n].head := (inst[n].head + 1) % RING;
+  clear inst[n].track[inst[n].head];
+  inst[n].head := (inst[n].head + 1) % TRACK;
   inst[n].count := inst[n].count - 1;
   inst[n].n_ack := inst[n].n_ack - 1;
   if !is_root(n) then inst[n].n_done := inst[n].n_done - 1; end;
@@ -340,14 +340,14 @@ ruleset n: node_t do
     if d.own then
       inst[n].own_complete[d.tag] := true;
     else
-      inst[n].ring[d.slot].local_done := true;
+      inst[n].track[d.slot].local_done := true;
     end;
   end;
 
   rule "tree apply granted"
     inst[n].applyq_n > 0 & inst[n].drains_n < DRAIN_DEPTH
   ==>
-  var slot: ring_t;
+  var slot: track_t;
   begin
     slot := inst[n].applyq[0];
     for i: 0..APPLY_DEPTH-1 do
@@ -355,7 +355,7 @@ ruleset n: node_t do
     end;
     inst[n].applyq_n := inst[n].applyq_n - 1;
     clear inst[n].applyq[inst[n].applyq_n];
-    take_effect(n, fid(inst[n].ring[slot].origin, inst[n].ring[slot].tag), false, 0, slot);
+    take_effect(n, fid(inst[n].track[slot].origin, inst[n].track[slot].tag), false, 0, slot);
   end;
 
   -- requests toward the root
@@ -402,16 +402,16 @@ ruleset n: node_t do
     accept_apply(n, m.origin, m.tag);
   end;
 
-  -- acks, in ring order
+  -- acks, in track order
   rule "ack sent up"
     !is_root(n) & inst[n].n_ack < inst[n].count & local_complete(n, inst[n].n_ack)
     & (forall k: port_t do !has_child(n, k) | inst[n].child_ack[k] > inst[n].n_ack end)
     & can_send(n, UP, C_RSP)
   ==>
   var m: msg_t;
-  var r: ring_rec_t;
+  var r: track_rec_t;
   begin
-    r := inst[n].ring[ring_at(n, inst[n].n_ack)];
+    r := inst[n].track[track_at(n, inst[n].n_ack)];
     m.kind := M_ACK;
     m.origin := r.origin;
     m.tag := r.tag;
@@ -423,19 +423,19 @@ ruleset n: node_t do
     is_root(n) & inst[n].n_ack < inst[n].count & local_complete(n, inst[n].n_ack)
     & (forall k: port_t do !has_child(n, k) | inst[n].child_ack[k] > inst[n].n_ack end)
   ==>
-  var r: ring_rec_t;
+  var r: track_rec_t;
   begin
-    r := inst[n].ring[ring_at(n, inst[n].n_ack)];
+    r := inst[n].track[track_at(n, inst[n].n_ack)];
     inst[n].n_ack := inst[n].n_ack + 1;
     if r.own then answer(n, r.tag); end;
   end;
 
-  rule "ring entry retired"
+  rule "track entry retired"
     inst[n].count > 0 & (is_root(n) & inst[n].n_ack > 0 | !is_root(n) & inst[n].n_done > 0)
     & (forall k: port_t do !has_child(n, k) | inst[n].child_done[k] > 0 end)
   ==>
   begin
-    ring_pop(n);
+    track_pop(n);
   end;
 
   -- response class from the parent, consumed on arrival
@@ -443,14 +443,14 @@ ruleset n: node_t do
     !is_root(n) & chan[n][DOWN][C_RSP].n > 0
   ==>
   var m: msg_t;
-  var r: ring_rec_t;
+  var r: track_rec_t;
   begin
     m := chan[n][DOWN][C_RSP].q[0];
     pop(n, DOWN, C_RSP);
     if m.kind = M_DONE then
       assert inst[n].n_done < inst[n].n_ack "done without an acked apply";
-      r := inst[n].ring[ring_at(n, inst[n].n_done)];
-      assert r.origin = m.origin & r.tag = m.tag "done out of ring order";
+      r := inst[n].track[track_at(n, inst[n].n_done)];
+      assert r.origin = m.origin & r.tag = m.tag "done out of track order";
       inst[n].n_done := inst[n].n_done + 1;
       if r.own then answer(n, r.tag); end;
     else
@@ -488,14 +488,14 @@ ruleset n: node_t; k: port_t do
     has_child(n, k) & chan[child(n, k)][UP][C_RSP].n > 0
   ==>
   var m: msg_t;
-  var r: ring_rec_t;
+  var r: track_rec_t;
   begin
     m := chan[child(n, k)][UP][C_RSP].q[0];
     pop(child(n, k), UP, C_RSP);
     if m.kind = M_ACK then
       assert inst[n].child_ack[k] < inst[n].count "ack without an outstanding apply";
-      r := inst[n].ring[ring_at(n, inst[n].child_ack[k])];
-      assert r.origin = m.origin & r.tag = m.tag "ack out of ring order";
+      r := inst[n].track[track_at(n, inst[n].child_ack[k])];
+      assert r.origin = m.origin & r.tag = m.tag "ack out of track order";
       inst[n].child_ack[k] := inst[n].child_ack[k] + 1;
     else
       error "unexpected response-class message from a child";
@@ -507,9 +507,9 @@ ruleset n: node_t; k: port_t do
     & inst[n].child_done[k] < (is_root(n) ? inst[n].n_ack : inst[n].n_done)
   ==>
   var m: msg_t;
-  var r: ring_rec_t;
+  var r: track_rec_t;
   begin
-    r := inst[n].ring[ring_at(n, inst[n].child_done[k])];
+    r := inst[n].track[track_at(n, inst[n].child_done[k])];
     m.kind := M_DONE;
     m.origin := r.origin;
     m.tag := r.tag;
@@ -540,7 +540,7 @@ invariant "no stale response after its fence is answered"
     !(inst[n].resp_valid & inst[n].stale[f] & answered[f])
   end end;
 
-invariant "ring counts ordered"
+invariant "track counts ordered"
   forall n: node_t do
     inst[n].n_ack <= inst[n].count
     & (is_root(n) | inst[n].n_done <= inst[n].n_ack)
