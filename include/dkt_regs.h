@@ -53,20 +53,22 @@
 #define DKT_PERM_R (1u << 3)
 
 /* shootdown flit, bit positions in the 96-bit flit */
-#define DKT_FLIT_MSG_LSB 94u
-#define DKT_FLIT_ORIGIN_LSB 91u
-#define DKT_FLIT_TAG_LSB 87u
-#define DKT_FLIT_OP_LSB 85u
-#define DKT_FLIT_VIRT_BIT 84u
-#define DKT_FLIT_RS1_X0_BIT 83u
-#define DKT_FLIT_RS2_X0_BIT 82u
-#define DKT_FLIT_VMID_LSB 68u
-#define DKT_FLIT_RS2_LSB 52u
-#define DKT_FLIT_PAGE_LSB 14u
+#define DKT_FLIT_MSG_LSB 93u
+#define DKT_FLIT_ORIGIN_LSB 90u
+#define DKT_FLIT_TAG_LSB 86u
+#define DKT_FLIT_OP_LSB 84u
+#define DKT_FLIT_VIRT_BIT 83u
+#define DKT_FLIT_RS1_X0_BIT 82u
+#define DKT_FLIT_RS2_X0_BIT 81u
+#define DKT_FLIT_VMID_LSB 67u
+#define DKT_FLIT_RS2_LSB 51u
+#define DKT_FLIT_PAGE_LSB 13u
+#define DKT_FLIT_HOLD_BIT 12u
 
 #define DKT_MSG_REQUEST 0u
 #define DKT_MSG_APPLY 1u
 #define DKT_MSG_ACK 2u
 #define DKT_MSG_DONE 3u
+#define DKT_MSG_HOLD 4u
 
 #endif
