@@ -7,13 +7,16 @@ VERIBLE_FLAGS = --port_declarations_indentation=indent --named_port_indentation=
   --named_parameter_indentation=indent --formal_parameters_indentation=indent
 SV_SOURCES = $(shell find rtl dv syn -name '*.sv' -o -name '*.svh' 2>/dev/null)
 
-.PHONY: help lint elab test model mutants synth format format-check
+.PHONY: help lint elab test formal coverage model mutants synth format format-check
 
 help:
 	@echo "make lint          Verilator -Wall and slang on rtl/*.f (rtl/dkt_top.f required) and rtl/lib"
 	@echo "make elab          Yosys read_slang of rtl/dkt_top.f, no latch, loop, undriven or multiple driver"
 	@echo "make test          build every dv/unit/<unit>/ and dv/tb/ once and run the lines of its tests file"
 	@echo "                   UNIT=dv/unit/<unit> or UNIT=dv/tb selects one directory, TEST=<name or glob> a test"
+	@echo "make formal        SymbiYosys proofs of dv/formal/*.sby on rtl/lib, then the same properties"
+	@echo "                   as concurrent assertions in Verilator on random stimulus"
+	@echo "make coverage      line, branch and cover-point coverage of rtl/ on a subset of dv/tb tests"
 	@echo "make model         rumur on dv/rumur/*.m, five minutes each"
 	@echo "make mutants       the enabled rows of dv/mutants/table.tsv, each on a copy of the tree"
 	@echo "make synth         OpenROAD flow synthesis of dkt_top on asap7 (FLOW_HOME), slow-corner timing"
@@ -37,6 +40,12 @@ elab:
 test:
 	scripts/run_tests --build-dir $(BUILD_DIR) --timeout $(TEST_TIMEOUT) --jobs $(JOBS) \
 	  $(if $(UNIT),--unit $(UNIT)) $(if $(TEST),--test '$(TEST)')
+
+formal:
+	scripts/formal $(BUILD_DIR) $(JOBS)
+
+coverage:
+	scripts/coverage --build-dir $(BUILD_DIR) --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
 model:
 	scripts/model $(BUILD_DIR)
