@@ -273,6 +273,80 @@ Unit testbenches
      - VS walk cache levels and fences, G-TLB sizes, replacement, epochs,
        G walk cache, the lookup hold during a GPA probe, scrub and epoch wrap.
 
+Formal
+------
+
+``make formal`` proves the common library with SymbiYosys at small sizes.
+Each proof wraps one module in dv/formal with a reference written beside it
+(a shift-register queue for the FIFO, an oldest-first list of slots for the
+age matrix, plain loops for the reductions) and asserts equality with it
+every cycle. Reset is asserted in the first cycle and is free afterwards, so
+every property also holds across reset in mid-traffic. All proofs run in
+prove mode with abc pdr and close unbounded. The properties are plain
+clocked assertions of one expression each, because read_slang takes nothing
+else. An implication is written as ``!a || b``, and a counter or a history
+register in the wrapper stands in for a sequence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 14 12 16
+
+   * - Property
+     - Module
+     - Sizes
+     - Mode
+     - Result
+   * - Output data equals the head of the reference queue (nothing lost,
+       duplicated or reordered), count equals the reference count, valid
+       exactly when not empty, ready exactly when not full from the second
+       cycle after reset, no push when full, no pop when empty (InOrder,
+       CountExact, EmptyExact, FullExact, NoOverflow, NoUnderflow)
+     - dkt_fifo
+     - WIDTH 3, DEPTH 4 and 3
+     - prove, unbounded
+     - pass
+   * - Grant one-hot or zero and a subset of the requests, found exactly
+       when a request is present, index names the grant (GrantOneHot,
+       GrantRequested, FoundExact, GrantWhenFound, IndexMatches)
+     - dkt_rr_arb
+     - WIDTH 4 and 5
+     - prove, unbounded
+     - pass
+   * - A request held high is granted after at most WIDTH-1 advancing
+       grants to other requesters, so within WIDTH cycles when advance_i is
+       held (WaitBounded). A limit of WIDTH-2 fails, so the bound is exact.
+     - dkt_rr_arb
+     - WIDTH 4 and 5
+     - prove, unbounded
+     - pass
+   * - Oldest requester, its index and found equal the first requester in
+       the reference order list, which appends new slots in index order
+       (FoundExact, OldestExact, IndexExact)
+     - dkt_age_matrix
+     - WIDTH 4 and 3
+     - prove, unbounded
+     - pass
+   * - Prefix OR, find-first grant, index and found, any-match and all-done
+       equal a loop over the bits (PrefixExact, FirstGrantExact,
+       FirstIndexExact, FirstFoundExact, AnyExact, DoneExact)
+     - dkt_prefix_or, dkt_find_first, dkt_any_match, dkt_all_done
+     - WIDTH 2, 3, 5, 8 and 13
+     - prove, unbounded
+     - pass
+
+The same wrappers are built by Verilator with -Wall, and the testbench
+tb_formal drives them for 20,000 cycles of random stimulus on three seeds,
+with reset about once in 1,000 cycles and flush once in 100, so every
+property also runs as a concurrent assertion next to the modules' own. The
+target prints one line per proof and per seed and fails on any result other
+than a pass, including a time-out of five minutes or a missing tool. It
+takes about 30 seconds with JOBS=2, most of it the Verilator build.
+
+A planted fault in a copy of each module was caught by its proof: the FIFO
+read pointer wrapping to one, the age matrix ordering simultaneous
+allocations the other way round. The proofs say nothing about the units
+that use the library, which are covered by simulation only.
+
 Cover points
 ------------
 
