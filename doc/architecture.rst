@@ -224,6 +224,11 @@ the non-global entries of that V (its global ones too when the VMID changes),
 so the array only ever holds entries of the slice's two current contexts and
 kills and probes are decoded per register rather than per entry.
 
+The page of a request is ``rs1[49:12]`` in every translation mode, the bits
+that name the page of a VA fence, so a high-half virtual address keeps its
+sign bits 49:48 in the L1 and L2 keys and in the walker's key, and probes and
+walker poison find it.
+
 A miss slot that a kill or probe marks while its lookup is outstanding, or
 while it holds a result that is not yet on the core port, drops that result
 (when it arrives, or at once when it is already held) and sends a new L2
@@ -270,6 +275,52 @@ A blocked fence is parked in dkt_sdn and retried 16 cycles later, ahead of
 nothing but in rotation with the slices. A fill note that arrives in t+2
 counts toward the used bit of the epoch it carries, so a fill accepted in that
 cycle is killed by the advance.
+
+Miss path
+---------
+
+A walk runs on one of 16 walker contexts. Each context holds the walk key,
+written at start (modes and roots of both stages, the page, the VMID and
+context indices), and the walk state, which the step pipeline rewrites. The
+contexts share one step pipeline that takes one event per cycle, picked in
+rotation among the walkers that have one: a start, a walk-cache answer or an R
+beat. The event is registered with its walker's key, state and answer in the
+cycle it is picked, dkt_pte checks the entry in the next cycle, and in the
+third the decide stage computes the next state and the next request (VS walk
+cache, G-TLB, PTE read or end) and writes both back. A walker has at most one
+event or request in flight, so its state is never read by the pipeline while
+it is being written.
+
+Each translated VS table address and the final guest page leave a record in
+the walker's fill log, five at most. A walk that ends without a structural
+fault and unpoisoned is queued for the commit unit, which writes the records
+into the walk caches one at a time and then the combined entry into the L2.
+The walker is freed when its result has been taken on ``done`` and its commit
+has ended.
+
+Walk restart
+------------
+
+A kill or an address probe that matches a busy walker sets its poison bit.
+An address probe matches at the walker's VS leaf size once the leaf has been
+read, and before that at the size of the VS level the walk has reached. From
+a start or a restart until its first step the walker is matched at its root
+level, never at the levels or leaf size of the walk or attempt before it. The
+first step records the epochs and clears the poison bit, because nothing has
+been read yet. A fence in the cycle of that step keeps the bit set.
+
+A poisoned walker starts over at its next PTE read: it drops a read it has not
+issued, discards the beat of a read already outstanding, or stops when the
+decide stage asks for a read. It then walks again from the root with an empty
+fill log. Walk-cache lookups of a poisoned walker go on, because they read no
+page-table memory. A poisoned walk that ends without another read answers
+with ``no_fill`` set and commits nothing, and a commit in progress stops when
+its walker is poisoned.
+
+Each walker counts the restarts of its walk, up to RESTART_LIMIT (2), and the
+count clears when the walker is freed. ``restart_hold_o`` is a register. It
+rises in the cycle after the restart that brings a count to the limit and
+stays high until the cycle in which no walker at the limit is busy any more.
 
 RAMs and flops
 --------------
@@ -339,8 +390,8 @@ an array waits at most 11 cycles before it is accepted: 8 cycles of aging, a
 closed guard cycle, one aged fill and a second closed guard cycle. An urgent
 sweep of 128 sets therefore takes at most 128 x 12 + SCRUB_LATENCY + 1 cycles
 from ``sweep_start`` to ``sweep_done``, whatever the lookup, fill and probe
-traffic. An aged scrub set can hold the
-aged lookups back by one grant and one closed guard cycle.
+traffic. An aged scrub set can hold the aged lookups back by one grant and one
+closed guard cycle.
 
 Budgets
 -------

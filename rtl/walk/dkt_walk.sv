@@ -28,6 +28,7 @@ module dkt_walk
   input  ctx_kill_t                  kill_i,
   input  va_probe_t                  va_probe_i,
   /* verilator lint_on UNUSEDSIGNAL */
+  output logic                       restart_hold_o,
 
   // axi read master
   output logic    ar_valid_o,
@@ -68,6 +69,8 @@ module dkt_walk
   output split_note_t split_o
 );
 
+  localparam int unsigned RESTART_W = $clog2(RESTART_LIMIT + 1);
+
   walker_key_t [NUM_WALKERS-1:0] key_q;
   walker_state_t [NUM_WALKERS-1:0] state_q;
   walker_resp_t [NUM_WALKERS-1:0] resp_q;
@@ -96,6 +99,13 @@ module dkt_walk
   logic [NUM_WALKERS-1:0] commit_d;
   logic [NUM_WALKERS-1:0] finished_q;
   logic [NUM_WALKERS-1:0] finished_d;
+  logic [NUM_WALKERS-1:0][RESTART_W-1:0] restarts_q;
+  logic [NUM_WALKERS-1:0][RESTART_W-1:0] restarts_d;
+  logic [NUM_WALKERS-1:0] at_limit;
+  logic [NUM_WALKERS-1:0] limit_reached;
+  logic [NUM_WALKERS-1:0] counted;
+  logic hold_d;
+  logic hold_q;
   logic ready_q;
 
   logic start_fire;
@@ -138,6 +148,7 @@ module dkt_walk
   logic [NUM_WALKERS-1:0] kill_hit;
   logic [NUM_WALKERS-1:0] probe_hit;
   logic [NUM_WALKERS-1:0] free_now;
+  logic [NUM_WALKERS-1:0] restart;
 
   // start and context key
   assign start_ready_o = ready_q;
@@ -207,7 +218,6 @@ module dkt_walk
     for (int w = 0; w < NUM_WALKERS; w++) begin
       logic started;
       logic written;
-      logic restart;
       logic vswc_answer;
       logic gtlb_answer;
       logic beat;
@@ -219,9 +229,11 @@ module dkt_walk
       gtlb_answer = gtlb_resp_valid_i && gtlb_resp_i.walker == WALKER_W'(w);
       beat = r_fire && r_i.id == WALKER_W'(w);
 
-      // a poisoned walker drops the read it has not issued yet and starts over
+      // a poisoned walker starts over instead of reading: it drops the read it has not
+      // issued yet, discards the beat of the one it has, or stops at its next read
       cancel = poisoned_q[w] && want_read_q[w];
-      restart = written && wb_next == NEXT_READ && poisoned_q[w];
+      restart[w] = cancel || (beat && poisoned_q[w])
+                || (written && wb_next == NEXT_READ && poisoned_q[w]);
 
       free_now[w] = finished_q[w] && !result_q[w] && !done_holds[w] && !commit_q[w]
                  && !committing[w];
@@ -229,7 +241,7 @@ module dkt_walk
       busy_d[w] = (busy_q[w] && !free_now[w]) || started;
       finished_d[w] = (finished_q[w] && !free_now[w]) || (written && wb_next == NEXT_DONE);
       event_d[w] = (event_q[w] && !event_grant[w]) || started || vswc_answer || gtlb_answer
-                || beat || cancel || restart;
+                || beat || restart[w];
       want_vswc_d[w] = (want_vswc_q[w] && !vswc_taken[w]) || (written && wb_next == NEXT_VSWC);
       want_gtlb_d[w] = (want_gtlb_q[w] && !gtlb_taken[w]) || (written && wb_next == NEXT_GTLB);
       want_read_d[w] = (want_read_q[w] && !read_taken[w] && !cancel)
@@ -243,15 +255,35 @@ module dkt_walk
                  || (written && wb_next == NEXT_DONE && wb_state.fault_point == FAULT_AT_NONE
                      && !wb_state.skip_fill && !poisoned_q[w]);
 
+      // restarts of the walk, kept until the walker is freed
+      if (free_now[w]) begin
+        restarts_d[w] = '0;
+      end else if (restart[w] && restarts_q[w] != RESTART_W'(RESTART_LIMIT)) begin
+        restarts_d[w] = restarts_q[w] + 1'b1;
+      end else begin
+        restarts_d[w] = restarts_q[w];
+      end
+      at_limit[w] = restarts_d[w] == RESTART_W'(RESTART_LIMIT);
+
       // the first step of a walk records the epochs, so an earlier fence has nothing to undo
       poisoned_d[w] = busy_q[w] && !free_now[w]
                    && ((poisoned_q[w] && !(written && wb_begin)) || kill_hit[w] || probe_hit[w]);
     end
   end
 
+  // restart hold, registered at the edge of the restart that reaches the limit
+  dkt_any_match #(
+    .WIDTH(NUM_WALKERS)
+  ) u_hold_any (
+    .in_i (at_limit),
+    .any_o(hold_d)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
+      restarts_q <= '0;
+      hold_q <= 1'b0;
       busy_q <= '0;
       poisoned_q <= '0;
       event_q <= '0;
@@ -266,6 +298,8 @@ module dkt_walk
       finished_q <= '0;
     end else begin
       ready_q <= 1'b1;
+      restarts_q <= restarts_d;
+      hold_q <= hold_d;
       busy_q <= busy_d;
       poisoned_q <= poisoned_d;
       event_q <= event_d;
@@ -286,27 +320,27 @@ module dkt_walk
     logic started;
     logic written;
     logic beat;
-    logic cancel;
 
     assign started = start_fire && start_i.walker == WALKER_W'(w);
     assign written = wb_valid && wb_walker == WALKER_W'(w);
     assign beat = r_fire && r_i.id == WALKER_W'(w);
-    assign cancel = poisoned_q[w] && want_read_q[w];
 
+    // a new or restarted walk is matched by fences at its root level, never at the levels or
+    // leaf size of the walk or attempt before it
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         key_q[w]   <= '0;
         state_q[w] <= '0;
       end else begin
         if (started) begin
-          key_q[w] <= start_key;
+          key_q[w]   <= start_key;
+          state_q[w] <= begin_state(start_key);
         end
         if (written) begin
           state_q[w] <= wb_state;
         end
-        if (started || cancel || (beat && poisoned_q[w])
-            || (written && wb_next == NEXT_READ && poisoned_q[w])) begin
-          state_q[w].step <= STEP_BEGIN;
+        if (restart[w]) begin
+          state_q[w] <= begin_state(key_q[w]);
         end
       end
     end
@@ -488,6 +522,7 @@ module dkt_walk
   // walker status
   assign walker_free_o = ~busy_q;
   assign walker_attach_ok_o = busy_q & ~poisoned_q;
+  assign restart_hold_o = hold_q;
 
   always_comb begin
     for (int w = 0; w < NUM_WALKERS; w++) begin
@@ -522,6 +557,18 @@ module dkt_walk
               wb_valid && wb_next == NEXT_DONE && poisoned_q[wb_walker] |-> !commit_d[wb_walker])
   `DKT_ASSERT(DoneHeld, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
 
+  // restart counts
+  always_comb begin
+    for (int w = 0; w < NUM_WALKERS; w++) begin
+      limit_reached[w] = restarts_q[w] == RESTART_W'(RESTART_LIMIT);
+      counted[w] = restarts_q[w] != '0;
+    end
+  end
+
+  `DKT_ASSERT(HoldMatchesCounts, restart_hold_o == (limit_reached != '0))
+  `DKT_ASSERT(CountsOnlyWhenBusy, (counted & ~busy_q) == '0)
+  `DKT_ASSERT_KNOWN(HoldKnown, restart_hold_o)
+
   for (genvar w = 0; w < NUM_WALKERS; w++) begin : g_walker_check
     `DKT_ASSERT_ONEHOT0(OneStepAtATime, {
                         event_q[w],
@@ -534,6 +581,7 @@ module dkt_walk
                         in_pipe[w],
                         finished_q[w]
                         })
+    `DKT_ASSERT(GtlbGpaInRange, want_gtlb_q[w] |-> state_q[w].gpa_ppn[PPN_W-1:GPPN_W] == '0)
     `DKT_ASSERT(FreedWhenIdle,
                 busy_q[w] && !busy_d[w] |-> !event_q[w] && !result_q[w]
                                && !commit_q[w] && !committing[w] && !done_holds[w])

@@ -110,7 +110,7 @@ module tb_walk;
     fault_point_e point;
     fault_class_e fault_class;
     bit implicit;
-    logic [GPA_W-1:0] gpa;
+    logic [PA_W-1:0] gpa;
     logic [PPN_W-1:0] host;
     int size;
     int vs_size;
@@ -230,6 +230,7 @@ module tb_walk;
   l2_fill_t l2_fill;
   logic split_valid;
   split_note_t split;
+  logic restart_hold;
 
   dkt_walk u_dut (
     .clk_i             (clk),
@@ -248,6 +249,7 @@ module tb_walk;
     .ctx_state_i       (ctx_state),
     .kill_i            (kill),
     .va_probe_i        (va_probe),
+    .restart_hold_o    (restart_hold),
     .ar_valid_o        (ar_valid),
     .ar_ready_i        (ar_ready),
     .ar_o              (ar),
@@ -299,8 +301,10 @@ module tb_walk;
 
   // knobs set by each test
   int ar_ready_pct = 80;
+  int read_latency_min = 1;
   int read_latency_max = 6;
   int read_error_pct = 0;
+  int cache_latency_min = 1;
   int cache_latency_max = 3;
   int cache_ready_pct = 80;
   int fill_ready_pct = 80;
@@ -323,6 +327,15 @@ module tb_walk;
 
   // counters the tests read
   int reads_of[NW];
+  int requests_of[NW];
+  int answers_of[NW];
+  obs_e request_kinds[NW][$];
+  int restarts_of[NW];
+  int wide_gpa_faults;
+  longint answer_cycle_of[NW];
+  longint free_cycle_of[NW];
+  int fills_of[NW];
+  walk_result_t result_of[NW];
   int walks_done;
   int restarts;
   int no_fill_answers;
@@ -622,7 +635,7 @@ module tb_walk;
             t.point = FAULT_AT_VS;
             t.fault_class = FAULT_GUEST_PAGE;
             t.implicit = 1;
-            t.gpa = {table_gppn[GPPN_W-1:0], vs_slot(PPN_W'(vpn), level), 3'b000};
+            t.gpa = {table_gppn, vs_slot(PPN_W'(vpn), level), 3'b000};
             return t;
           end
           g = g_reference(vmid, table_gppn);
@@ -630,7 +643,7 @@ module tb_walk;
             t.point = FAULT_AT_VS;
             t.fault_class = FAULT_GUEST_PAGE;
             t.implicit = 1;
-            t.gpa = {table_gppn[GPPN_W-1:0], vs_slot(PPN_W'(vpn), level), 3'b000};
+            t.gpa = {table_gppn, vs_slot(PPN_W'(vpn), level), 3'b000};
             return t;
           end
           host = g.host;
@@ -666,14 +679,14 @@ module tb_walk;
       if (gpa_beyond(final_gppn, g_levels)) begin
         t.point = FAULT_AT_FINAL_G;
         t.fault_class = FAULT_GUEST_PAGE;
-        t.gpa = {final_gppn[GPPN_W-1:0], 12'h0};
+        t.gpa = {final_gppn, 12'h0};
         return t;
       end
       g = g_reference(vmid, final_gppn);
       if (g.fault) begin
         t.point = FAULT_AT_FINAL_G;
         t.fault_class = FAULT_GUEST_PAGE;
-        t.gpa = {final_gppn[GPPN_W-1:0], 12'h0};
+        t.gpa = {final_gppn, 12'h0};
         return t;
       end
       t.host   = g.host;
@@ -1094,7 +1107,7 @@ module tb_walk;
         int walker;
         walker = int'(ar.id);
         read.walker = walker;
-        read.due = cycle + longint'($urandom_range(1, read_latency_max));
+        read.due = cycle + longint'($urandom_range(read_latency_min, read_latency_max));
         read.data = mem_read(ar.addr[PA_W-1:3]);
         read.resp = AXI_RESP_OKAY;
         if ($urandom_range(0, 999) < read_error_pct) begin
@@ -1107,6 +1120,8 @@ module tb_walk;
         o.first_valid = ar_first_valid;
         obs_q[walker].push_back(o);
         reads_of[walker]++;
+        requests_of[walker]++;
+        request_kinds[walker].push_back(OBS_READ);
         if (ar.len != 0 || ar.size != 3'd3 || ar.burst != 2'b01 || ar.prot != 3'b001
             || ar.cache != 4'b0011 || ar.addr[2:0] != 0) begin
           fail($sformatf(
@@ -1128,6 +1143,8 @@ module tb_walk;
         a.error = r_beat.resp[1];
         a.cycle = cycle;
         answer_q[int'(r_beat.id)].push_back(a);
+        answers_of[int'(r_beat.id)]++;
+        answer_cycle_of[int'(r_beat.id)] = cycle;
       end
     end
   end
@@ -1175,7 +1192,7 @@ module tb_walk;
     int pick;
     a = '{default: 0};
     a.walker = int'(req.walker);
-    a.due = cycle + longint'($urandom_range(1, cache_latency_max));
+    a.due = cycle + longint'($urandom_range(cache_latency_min, cache_latency_max));
     foreach (vswc_entries[i]) begin
       vswc_entry_t e;
       e = vswc_entries[i];
@@ -1208,7 +1225,7 @@ module tb_walk;
     int pick;
     a = '{default: 0};
     a.walker = int'(req.walker);
-    a.due = cycle + longint'($urandom_range(1, cache_latency_max));
+    a.due = cycle + longint'($urandom_range(cache_latency_min, cache_latency_max));
     foreach (g_entries[i]) begin
       g_entry_t e;
       e = g_entries[i];
@@ -1331,6 +1348,7 @@ module tb_walk;
         a.ppn = vswc_resp.table_ppn;
         a.cycle = cycle;
         answer_q[int'(vswc_resp.walker)].push_back(a);
+        answers_of[int'(vswc_resp.walker)]++;
       end
       if (gtlb_resp_valid) begin
         answer_t a;
@@ -1344,6 +1362,7 @@ module tb_walk;
         a.pbmt = gtlb_resp.pbmt;
         a.cycle = cycle;
         answer_q[int'(gtlb_resp.walker)].push_back(a);
+        answers_of[int'(gtlb_resp.walker)]++;
       end
 
       // requests
@@ -1354,6 +1373,8 @@ module tb_walk;
         o.cycle = cycle;
         o.first_valid = cycle;
         obs_q[int'(vswc_req.walker)].push_back(o);
+        requests_of[int'(vswc_req.walker)]++;
+        request_kinds[int'(vswc_req.walker)].push_back(OBS_VSWC);
         vswc_answers.push_back(vswc_lookup(vswc_req));
       end
       if (gtlb_req_valid && gtlb_req_ready) begin
@@ -1363,6 +1384,8 @@ module tb_walk;
         o.cycle = cycle;
         o.first_valid = cycle;
         obs_q[int'(gtlb_req.walker)].push_back(o);
+        requests_of[int'(gtlb_req.walker)]++;
+        request_kinds[int'(gtlb_req.walker)].push_back(OBS_GTLB);
         gtlb_answers.push_back(gtlb_lookup(gtlb_req));
       end
 
@@ -1532,6 +1555,7 @@ module tb_walk;
       end
       for (int w = 0; w < NW; w++) begin
         if (walker_free[w] && !free_previous[w] && walk_active[w]) free_q[w].push_back(cycle);
+        if (walker_free[w] && !free_previous[w]) free_cycle_of[w] = cycle;
       end
 
       // a clear wins over a fill on the same edge
@@ -1663,8 +1687,14 @@ module tb_walk;
 
   task automatic drive_kill(logic [VMID_ENTRIES-1:0] vmid_mask, logic [CTX_ENTRIES-1:0] ctx_mask,
                             bit g_stage);
-    fence_t f;
     @(negedge clk);
+    kill_now(vmid_mask, ctx_mask, g_stage);
+  endtask
+
+  // valid in the cycle of the negedge the caller stands on
+  task automatic kill_now(logic [VMID_ENTRIES-1:0] vmid_mask, logic [CTX_ENTRIES-1:0] ctx_mask,
+                          bit g_stage);
+    fence_t f;
     kill.valid = 1;
     kill.g_stage = g_stage;
     kill.vmid_mask = vmid_mask;
@@ -1690,8 +1720,13 @@ module tb_walk;
 
   task automatic drive_probe(logic [VMID_ENTRIES-1:0] vmid_mask, logic [CTX_ENTRIES-1:0] ctx_mask,
                              logic [VPN_W-1:0] vpn);
-    fence_t f;
     @(negedge clk);
+    probe_now(vmid_mask, ctx_mask, vpn);
+  endtask
+
+  task automatic probe_now(logic [VMID_ENTRIES-1:0] vmid_mask, logic [CTX_ENTRIES-1:0] ctx_mask,
+                           logic [VPN_W-1:0] vpn);
+    fence_t f;
     va_probe.valid = 1;
     va_probe.vpn = vpn;
     va_probe.vmid_mask = vmid_mask;
@@ -1911,7 +1946,7 @@ module tb_walk;
         t.point = FAULT_AT_VS;
         t.fault_class = FAULT_GUEST_PAGE;
         t.implicit = 1;
-        t.gpa = {gppn[GPPN_W-1:0], vs_slot(PPN_W'(walks[w].vpn), vs_level), 3'b000};
+        t.gpa = {gppn, vs_slot(PPN_W'(walks[w].vpn), vs_level), 3'b000};
         stop = 1;
       end
       return;
@@ -1935,8 +1970,7 @@ module tb_walk;
         t.point = final_g ? FAULT_AT_FINAL_G : FAULT_AT_VS;
         t.fault_class = a.error ? FAULT_ACCESS : FAULT_GUEST_PAGE;
         t.implicit = !final_g && !a.error;
-        t.gpa = final_g ? {gppn[GPPN_W-1:0], 12'h0} :
-            {gppn[GPPN_W-1:0], vs_slot(PPN_W'(walks[w].vpn), vs_level), 3'b000};
+        t.gpa = final_g ? {gppn, 12'h0} : {gppn, vs_slot(PPN_W'(walks[w].vpn), vs_level), 3'b000};
         stop = 1;
         return;
       end
@@ -1970,7 +2004,7 @@ module tb_walk;
         t.point = FAULT_AT_VS;
         t.fault_class = FAULT_GUEST_PAGE;
         t.implicit = 1;
-        t.gpa = {gppn[GPPN_W-1:0], vs_slot(PPN_W'(walks[w].vpn), vs_level), 3'b000};
+        t.gpa = {gppn, vs_slot(PPN_W'(walks[w].vpn), vs_level), 3'b000};
         stop = 1;
       end
       return;
@@ -2046,7 +2080,7 @@ module tb_walk;
           t.point = FAULT_AT_VS;
           t.fault_class = FAULT_GUEST_PAGE;
           t.implicit = 1;
-          t.gpa = {root_gppn[GPPN_W-1:0], vs_slot(PPN_W'(vpn), level), 3'b000};
+          t.gpa = {root_gppn, vs_slot(PPN_W'(vpn), level), 3'b000};
           return;
         end else begin
           g_perm_t unused_perm;
@@ -2088,7 +2122,7 @@ module tb_walk;
             t.point = FAULT_AT_VS;
             t.fault_class = FAULT_GUEST_PAGE;
             t.implicit = 1;
-            t.gpa = {next_gppn[GPPN_W-1:0], vs_slot(PPN_W'(vpn), level), 3'b000};
+            t.gpa = {next_gppn, vs_slot(PPN_W'(vpn), level), 3'b000};
             return;
           end else begin
             g_perm_t unused_perm;
@@ -2117,7 +2151,7 @@ module tb_walk;
       if (gpa_beyond(final_gppn, g_levels)) begin
         t.point = FAULT_AT_FINAL_G;
         t.fault_class = FAULT_GUEST_PAGE;
-        t.gpa = {final_gppn[GPPN_W-1:0], 12'h0};
+        t.gpa = {final_gppn, 12'h0};
         return;
       end
       g_step(w, generation, final_gppn, 1, 0, t, host, g_size, t.g_perm, g_pbmt, stop, restart,
@@ -2158,17 +2192,21 @@ module tb_walk;
       bad |= result.fault_class != t.fault_class || result.fault_implicit != t.implicit;
       if (t.fault_class == FAULT_GUEST_PAGE) bad |= result.fault_gpa != t.gpa;
       if (t.point == FAULT_AT_FINAL_G) begin
-        bad |= result.data.vs_perm != t.vs_perm || result.gppn != t.final_gppn[GPPN_W-1:0];
+        bad |= result.data.vs_perm != t.vs_perm || result.gppn != t.final_gppn;
       end
     end else if (!t.identity) begin
       bad |= result.data.ppn != (t.host & ~low_mask(t.size)) || int'(result.data.size) != t.size;
       bad |= int'(result.data.vs_size) != t.vs_size || result.data.vs_perm != t.vs_perm;
       bad |= result.data.g_perm != t.g_perm || result.data.pbmt != t.pbmt;
-      bad |= result.data.global_map != t.global_map || result.gppn != t.final_gppn[GPPN_W-1:0];
+      bad |= result.data.global_map != t.global_map || result.gppn != t.final_gppn;
     end
     if (t.identity) bad |= !result.no_fill;
     else if (no_fill_expected) bad |= !result.no_fill;
     else if (!no_fill_allowed) bad |= result.no_fill;
+    if (!bad && t.point != FAULT_AT_NONE && t.fault_class == FAULT_GUEST_PAGE
+        && t.gpa[PA_W-1:GPA_W] != '0) begin
+      wide_gpa_faults++;
+    end
     if (bad) begin
       fail($sformatf(
            "walker %0d vpn %h ctx %0d: result %s, expected point %0d class %0d implicit %0d gpa %h ppn %h size %0d vs_size %0d vs_perm %b g_perm %b pbmt %0d global %0d gppn %h no_fill %0d/%0d",
@@ -2191,7 +2229,7 @@ module tb_walk;
            t.g_perm,
            t.pbmt,
            t.global_map,
-           t.final_gppn[GPPN_W-1:0],
+           t.final_gppn,
            no_fill_expected,
            no_fill_allowed
            ));
@@ -2220,6 +2258,8 @@ module tb_walk;
     last_seen[w] = walks[w].start_cycle;
     error_seen[w] = 0;
     expected_reads[w] = 0;
+    restarts_of[w] = 0;
+    fills_of[w] = 0;
     fence_cursor[w] = 0;
     while (fence_cursor[w] < fences.size() && fences[fence_cursor[w]].cycle < walks[w].start_cycle)
       fence_cursor[w]++;
@@ -2235,6 +2275,7 @@ module tb_walk;
 
       // the poisons before the restart point were cleared when the walk began again
       restarts++;
+      restarts_of[w]++;
       sure_poison[w]  = -1;
       maybe_poison[w] = -1;
       begin
@@ -2268,6 +2309,7 @@ module tb_walk;
         no_fill_allowed = 1;
     end
     check_result(w, t, o.result, no_fill_expected, no_fill_allowed);
+    result_of[w] = o.result;
     walks_done++;
     if (o.result.no_fill) no_fill_answers++;
     if (o.result.fault_point != FAULT_AT_NONE) faults_seen[int'(o.result.fault_class)]++;
@@ -2343,6 +2385,7 @@ module tb_walk;
     if (!poisoned(w) && !o.result.no_fill && wanted.size() != 0) begin
       fail($sformatf("walker %0d: %0d fills missing, first %s", w, wanted.size(), wanted[0]));
     end
+    fills_of[w] = seen.size();
     fill_q[w].delete();
     walk_active[w] = 0;
     shadows_running--;
@@ -2382,6 +2425,9 @@ module tb_walk;
     answer_q[w].delete();
     fill_q[w].delete();
     reads_of[w] = 0;
+    requests_of[w] = 0;
+    answers_of[w] = 0;
+    request_kinds[w].delete();
     walk_active[w] = 1;
     last_walker = w;
     fork
@@ -2629,6 +2675,44 @@ module tb_walk;
       launch(ctx_bare_sv39x4, vpn);
       wait_idle();
     end
+    wide_gpa_ptes();
+  endtask
+
+  // vs ptes, table pointers and leaves, whose top ppn bit puts the gpa far past the x4 range
+  task automatic wide_gpa_ptes();
+    int walked_contexts[$];
+    walked_contexts = '{ctx_sv39_sv39x4, ctx_sv48_sv48x4, ctx_sv39_sv48x4, ctx_sv48_sv39x4};
+    wide_gpa_faults = 0;
+    foreach (walked_contexts[i]) begin
+      for (int leaf = 0; leaf < 2; leaf++) begin
+        int ctx;
+        logic [VPN_W-1:0] vpn;
+        path_entry_t path[$];
+        path_entry_t entry;
+        logic [63:0] pte;
+        ctx = walked_contexts[i];
+        wait_idle();
+        if (!map_page(ctx, SZ_4K, SZ_4K, vpn)) $fatal(1, "no room for a mapping");
+        walk_path(ctx, vpn, path);
+        entry.g_stage = 1;
+        foreach (path[j]) begin
+          if (!path[j].g_stage && pte_is_leaf(mem_read(path[j].word)) == leaf[0]) entry = path[j];
+        end
+        if (entry.g_stage) $fatal(1, "no vs pte of the wanted kind");
+        pte = mem_read(entry.word);
+        corrupted_word = entry.word;
+        corrupted_pte = pte;
+        pte[10+PPN_W-1] = 1'b1;
+        write_pte(entry.word, corrupted_pte, pte);
+        drive_kill(vmid_bit(ctx_vmid[ctx]), '0, 1);
+        launch(ctx, vpn);
+        wait_idle();
+        write_pte(corrupted_word, corrupted_pte, corrupted_pte);
+        drive_kill(vmid_bit(ctx_vmid[ctx]), '0, 1);
+      end
+    end
+    $display("guest-page faults with a gpa above bit %0d: %0d", GPA_W - 1, wide_gpa_faults);
+    if (wide_gpa_faults != 2 * walked_contexts.size()) fail("wide gpa faults missing");
   endtask
 
   // one walk, poisoned at a swept cycle, with its tables changed after the fence
@@ -2766,6 +2850,360 @@ module tb_walk;
     wait_idle();
   endtask
 
+  // one walk poisoned exactly once, against the requests of the same walk unpoisoned
+  localparam int STEP_VSWC = 0;
+  localparam int STEP_GTLB = 1;
+  localparam int STEP_G_READ = 2;
+  localparam int STEP_VS_READ = 3;
+
+  int restart_cover[4][2];
+  int restart_cover_last;
+
+  function automatic int count_reads(obs_e kinds[$], int last);
+    int count;
+    count = 0;
+    for (int i = 0; i <= last && i < kinds.size(); i++) begin
+      if (kinds[i] == OBS_READ) count++;
+    end
+    return count;
+  endfunction
+
+  // flips d and the memory type of the vs leaf, or of the g leaf of the final page
+  function automatic void rewrite_leaf(int ctx, logic [VPN_W-1:0] vpn, bit g_stage);
+    path_entry_t path[$];
+    walk_path(ctx, vpn, path);
+    for (int i = path.size() - 1; i >= 0; i--) begin
+      logic [63:0] old;
+      logic [63:0] pte;
+      if (path[i].g_stage != g_stage || (g_stage && !path[i].final_g)) continue;
+      old = mem_read(path[i].word);
+      if (!pte_is_leaf(old)) continue;
+      pte = old;
+      pte[7] = ~pte[7];
+      pte[62:61] = pte[62:61] == 2'd2 ? 2'd0 : pte[62:61] + 2'd1;
+      write_pte(path[i].word, old, pte);
+      return;
+    end
+    $fatal(1, "no leaf to rewrite on the path of %h", vpn);
+  endfunction
+
+  task automatic restart_case(int ctx, int mode, int step, bit answered, int fence, bit rewrite,
+                              output bit ran);
+    logic [VPN_W-1:0] vpn;
+    path_entry_t path[$];
+    obs_e kinds[$];
+    ref_t old_tables;
+    ref_t new_tables;
+    bit restart_due;
+    int reads_due;
+    int kind;
+    int w;
+
+    ran = 0;
+    if (!map_page(ctx, SZ_4K, SZ_4K, vpn)) $fatal(1, "no room for a mapping");
+    walk_path(ctx, vpn, path);
+    w = $urandom_range(0, NW - 1);
+    vswc_mode = mode;
+    gtlb_mode = mode;
+    if (mode == CACHE_DEEPEST) begin
+      launch(ctx, vpn, w);
+      wait_idle();
+    end
+    launch(ctx, vpn, w);
+    wait_idle();
+    kinds = request_kinds[w];
+    if (step >= kinds.size()) return;
+    ran = 1;
+    old_tables = translate(ctx, vpn);
+
+    // the fence is valid in the cycle after the handshake or the answer
+    launch(ctx, vpn, w);
+    forever begin
+      if ((answered ? answers_of[w] : requests_of[w]) > step) break;
+      if (!walk_active[w]) begin
+        fail($sformatf("restart case ctx %0d step %0d: the walk ended before the step", ctx, step));
+        return;
+      end
+      @(negedge clk);
+    end
+    case (fence)
+      0: kill_now('0, ctx_bit(ctx), 0);
+      1: probe_now('0, ctx_bit(ctx), vpn);
+      default: kill_now(vmid_bit(ctx_vmid[ctx]), '0, 1);
+    endcase
+    // only a leaf the fence covers is changed
+    if (rewrite) begin
+      bit vs_leaf;
+      bit g_leaf;
+      vs_leaf = ctx_vs_levels[ctx] != 0;
+      g_leaf  = fence == 2 && vm_g_levels[ctx_vmid[ctx]] != 0;
+      if (vs_leaf && g_leaf) vs_leaf = coin();
+      if (vs_leaf || g_leaf) rewrite_leaf(ctx, vpn, !vs_leaf);
+    end
+    new_tables = translate(ctx, vpn);
+    wait_idle();
+
+    // restarted when a pte read would follow the fence, otherwise answered without fills
+    restart_due = count_reads(kinds, kinds.size() - 1) > count_reads(kinds, step) ||
+        (kinds[step] == OBS_READ && !answered);
+    reads_due = count_reads(kinds, step);
+    if (restart_due) begin
+      reads_due += mode == CACHE_MISS ? count_reads(kinds, kinds.size() - 1) : ctx_vs_levels[ctx];
+    end
+    if (restarts_of[w] != int'(restart_due)) begin
+      fail($sformatf(
+           "restart case ctx %0d mode %0d step %0d answered %0d fence %0d: %0d restarts, expected %0d",
+           ctx,
+           mode,
+           step,
+           answered,
+           fence,
+           restarts_of[w],
+           restart_due
+           ));
+    end
+    if (reads_of[w] != reads_due) begin
+      fail($sformatf(
+           "restart case ctx %0d mode %0d step %0d answered %0d: %0d reads, expected %0d",
+           ctx,
+           mode,
+           step,
+           answered,
+           reads_of[w],
+           reads_due
+           ));
+    end
+    if (restart_due) begin
+      check_result(w, new_tables, result_of[w], 0, 0);
+    end else begin
+      if (mode == CACHE_DEEPEST) old_tables.global_map = result_of[w].data.global_map;
+      check_result(w, old_tables, result_of[w], 1, 1);
+      if (fills_of[w] != 0) begin
+        fail($sformatf(
+             "restart case ctx %0d step %0d: poisoned after its last read, %0d fills",
+             ctx,
+             step,
+             fills_of[w]
+             ));
+      end
+      if (count_reads(kinds, kinds.size() - 1) != 0) restart_cover_last++;
+    end
+
+    kind = kinds[step] == OBS_VSWC ? STEP_VSWC : kinds[step] == OBS_GTLB ? STEP_GTLB : STEP_VS_READ;
+    if (kinds[step] == OBS_READ && mode == CACHE_MISS && path[count_reads(
+            kinds, step
+        )-1].g_stage) begin
+      kind = STEP_G_READ;
+    end
+    restart_cover[kind][answered]++;
+  endtask
+
+  function automatic logic [VPN_W-1:0] unmapped_vpn(int ctx);
+    for (int tries = 0; tries < 1000; tries++) begin
+      logic [VPN_W-1:0] vpn;
+      vpn = VPN_W'(random_page(va_bits(ctx), SZ_4K));
+      if (mem_read(
+              word_of(ctx_keys[ctx].vs_atp.ppn, table_index(PPN_W'(vpn), ctx_vs_levels[ctx] - 1, 0))
+          ) == 0) begin
+        return vpn;
+      end
+    end
+    $fatal(1, "no unmapped root entry in context %0d", ctx);
+  endfunction
+
+  // The walker's last walk ended at the root of an sv48 table. A probe in the start window of
+  // its next walk, an sv39 one, falls in that 512G region but not in the new 1G root region.
+  task automatic restart_stale_region(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      for (int delay = 0; delay < 6; delay++) begin
+        logic [VPN_W-1:0] vpn;
+        int w;
+        w = $urandom_range(0, NW - 1);
+        launch(ctx_host_sv48, unmapped_vpn(ctx_host_sv48), w);
+        wait_idle();
+        if (!map_page(ctx_host_sv39, SZ_4K, SZ_4K, vpn)) $fatal(1, "no room for a mapping");
+        launch(ctx_host_sv39, vpn, w);
+        repeat (delay) @(negedge clk);
+        drive_probe('0, ctx_bit(ctx_host_sv39), vpn ^ (VPN_W'(1) << 18));
+        wait_idle();
+        if (restarts_of[w] != 0) begin
+          fail($sformatf(
+               "walker %0d restarted by a probe outside its root region, delay %0d", w, delay));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_restart();
+    int walked_contexts[$];
+    int modes[2];
+    walked_contexts = '{
+        ctx_sv48_sv48x4,
+        ctx_sv39_sv39x4,
+        ctx_bare_sv48x4,
+        ctx_host_sv48,
+        ctx_sv48_bare
+    };
+    modes = '{CACHE_MISS, CACHE_DEEPEST};
+    cache_latency_min = 3;
+    read_latency_min = 3;
+    foreach (walked_contexts[i]) begin
+      foreach (modes[m]) begin
+        for (int step = 0; step < 64; step++) begin
+          bit any;
+          any = 0;
+          for (int answered = 0; answered < 2; answered++) begin
+            bit ran;
+            restart_case(walked_contexts[i], modes[m], step, answered[0],
+                         (step + answered) % (modes[m] == CACHE_MISS ? 3 : 2), coin(), ran);
+            any |= ran;
+          end
+          if (!any) break;
+        end
+      end
+    end
+    restart_stale_region(3);
+    $display(
+        "restart cases: vswc %0d/%0d gtlb %0d/%0d g read %0d/%0d vs read %0d/%0d, after the last read %0d",
+        restart_cover[STEP_VSWC][0], restart_cover[STEP_VSWC][1], restart_cover[STEP_GTLB][0],
+        restart_cover[STEP_GTLB][1], restart_cover[STEP_G_READ][0], restart_cover[STEP_G_READ][1],
+        restart_cover[STEP_VS_READ][0], restart_cover[STEP_VS_READ][1], restart_cover_last);
+    foreach (restart_cover[k, a]) begin
+      if (restart_cover[k][a] == 0)
+        fail($sformatf("no restart case at step %0d answered %0d", k, a));
+    end
+    if (restart_cover_last == 0) fail("no walk poisoned after its last read");
+  endtask
+
+  // restart hold: walks poisoned while a read is outstanding, so each restart is the cycle of
+  // the beat it discards, and the hold is checked in every cycle against those restarts
+  bit hold_at[longint];
+  bit hold_logging;
+  semaphore fence_lock = new(1);
+
+  always @(posedge clk) begin
+    if (rst_n && hold_logging) hold_at[cycle] = restart_hold;
+    if (rst_n && restart_hold && walker_free == '1) fail("restart hold with every walker free");
+  end
+
+  task automatic poison_reads(int w, int ctx, int poisons, output longint limit_cycle);
+    limit_cycle = -1;
+    for (int i = 0; i < poisons; i++) begin
+      int target;
+      int answered;
+      target = reads_of[w] + 1 + $urandom_range(0, 3);
+      while (reads_of[w] < target) begin
+        if (!walk_active[w]) begin
+          fail($sformatf("walker %0d ended before poison %0d", w, i));
+          return;
+        end
+        @(negedge clk);
+      end
+      answered = answers_of[w];
+      fence_lock.get();
+      kill_now('0, ctx_bit(ctx), 0);
+      fence_lock.put();
+      while (answers_of[w] == answered) @(negedge clk);
+      if (i == RESTART_LIMIT - 1) limit_cycle = answer_cycle_of[w] + 1;
+    end
+  endtask
+
+  task automatic restart_limit_round(int first_poisons, int second_poisons, int first_walker,
+                                     int second_walker);
+    int ctxs[2];
+    int walkers[2];
+    int poisons[2];
+    longint limit_cycle[2];
+    longint begin_cycle;
+    longint end_cycle;
+    int high_cycles;
+    int mismatches;
+    ctxs = '{ctx_sv48_sv48x4, ctx_sv39_sv39x4};
+    walkers = '{first_walker, second_walker};
+    poisons = '{first_poisons, second_poisons};
+    hold_at.delete();
+    hold_logging = 1;
+    begin_cycle  = cycle;
+    foreach (ctxs[k]) begin
+      logic [VPN_W-1:0] vpn;
+      limit_cycle[k] = -1;
+      if (poisons[k] < 0) continue;
+      if (!map_page(ctxs[k], SZ_4K, SZ_4K, vpn)) $fatal(1, "no room for a mapping");
+      launch(ctxs[k], vpn, walkers[k]);
+    end
+    fork
+      if (poisons[0] > 0) poison_reads(walkers[0], ctxs[0], poisons[0], limit_cycle[0]);
+      if (poisons[1] > 0) poison_reads(walkers[1], ctxs[1], poisons[1], limit_cycle[1]);
+    join
+    wait_idle();
+    end_cycle = cycle;
+    hold_logging = 0;
+
+    foreach (ctxs[k]) begin
+      if (poisons[k] >= 0 && restarts_of[walkers[k]] != poisons[k]) begin
+        fail($sformatf(
+             "walker %0d restarted %0d times for %0d poisons",
+             walkers[k],
+             restarts_of[walkers[k]],
+             poisons[k]
+             ));
+      end
+    end
+    high_cycles = 0;
+    mismatches  = 0;
+    for (longint c = begin_cycle + 1; c < end_cycle; c++) begin
+      bit expected;
+      expected = 0;
+      foreach (ctxs[k]) begin
+        if (limit_cycle[k] >= 0 && c >= limit_cycle[k] && c < free_cycle_of[walkers[k]])
+          expected = 1;
+      end
+      if (!hold_at.exists(c)) continue;
+      high_cycles += int'(hold_at[c]);
+      if (hold_at[c] != expected && mismatches++ < 5) begin
+        fail($sformatf(
+             "restart hold %0d in cycle %0d, expected %0d (limits %0d %0d, free %0d %0d)",
+             hold_at[c],
+             c,
+             expected,
+             limit_cycle[0],
+             limit_cycle[1],
+             free_cycle_of[walkers[0]],
+             free_cycle_of[walkers[1]]
+             ));
+      end
+    end
+    $display("restart hold round %0d/%0d poisons: high for %0d cycles", first_poisons,
+             second_poisons, high_cycles);
+  endtask
+
+  task automatic test_restart_limit();
+    int first;
+    int second;
+    vswc_mode = CACHE_MISS;
+    gtlb_mode = CACHE_MISS;
+    read_latency_min = 4;
+    read_latency_max = 10;
+    first = $urandom_range(0, NW - 1);
+    second = (first + 1 + $urandom_range(0, NW - 2)) % NW;
+
+    // below, at and past the limit, then the same walker again with a cleared count
+    restart_limit_round(RESTART_LIMIT - 1, -1, first, second);
+    restart_limit_round(RESTART_LIMIT, -1, first, second);
+    restart_limit_round(0, -1, first, second);
+    restart_limit_round(RESTART_LIMIT + 2, -1, first, second);
+    restart_limit_round(RESTART_LIMIT - 1, -1, first, second);
+
+    // two walks at once, each keeping the hold up until it ends
+    restart_limit_round(RESTART_LIMIT, RESTART_LIMIT, first, second);
+    restart_limit_round(RESTART_LIMIT + 1, RESTART_LIMIT - 1, first, second);
+    restart_limit_round(RESTART_LIMIT - 1, RESTART_LIMIT + 1, first, second);
+    for (int round = 0; round < 6; round++) begin
+      restart_limit_round($urandom_range(0, RESTART_LIMIT + 2), $urandom_range(0, RESTART_LIMIT + 2
+                          ), first, second);
+    end
+  endtask
+
   // reset in the middle of traffic, then a walk in the first cycle after it
   task automatic test_reset();
     for (int round = 0; round < 6; round++) begin
@@ -2847,13 +3285,15 @@ module tb_walk;
         read_latency_max = 1;
         test_count();
       end
-      "sizes":  test_sizes(3);
+      "sizes": test_sizes(3);
       "faults": test_faults(3);
       "axi_errors": begin
         read_error_pct = 60;
         test_sizes(2);
       end
       "poison": test_poison(300, 3);
+      "restart": test_restart();
+      "restart_limit": test_restart_limit();
       "stress": begin
         read_error_pct = 10;
         test_stress(3000, 5, 1);
@@ -2869,8 +3309,8 @@ module tb_walk;
         cache_latency_max = 12;
         test_stress(1500, 5, 1);
       end
-      "reset":  test_reset();
-      default:  fail($sformatf("unknown test %s", test_name));
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
     endcase
 
     repeat (10) @(negedge clk);

@@ -107,13 +107,7 @@ issues. They run in every `make test` and do not fail it.
 | Walker restart under stress | `dv/unit/walk` test `stress` on seed 6 sees a restarted walk read a VS entry where a G-stage read of the table address is due, then commit an L2 fill the reference does not expect. Listed in `dv/known_issues.txt`. |
 | Urgent scrub in the G-TLB | `dv/unit/wc` test `random` on seed 14 sees an urgent scrub set wait past the testbench bound while lookups keep the G-TLB busy. Listed in `dv/known_issues.txt`. |
 | Shootdown tree not built | A fence with the broadcast bit is applied in its own instance only. The shootdown links stay idle (no valid, no credit), and the four-instance testbench does not exist yet. |
-| G-TLB assertion under fences | The G-TLB's FillHeld assertion fails in the `dv/tb` tests `fence_all_cores`, `fence_burst`, `fence_split`, `fence_poison`, `fence_corners` and `fence_random`, which stops each run. The tests stay in `dv/tb/tests`. |
-| Address fences on upper-half pages | hfence.vvma va and sfence.vma va leave the old translation of a page with VA bit 63 set in the L1 and the L2, so a request made after the fence was answered gets it (`dv/tb` tests `fence_corners`, late-merge part, and `fence_sweep`, L2-hit part). The same forms on such pages take effect for lookups only at t+7. |
-| L2 fill after an address fence | In `fence_sweep` the first eight L2-hit passes find the page walked by another core 20 cycles earlier missing from the L2. No rule of the interface is broken, but those passes test no L2 hit. |
-| Fence stream throughput | Under an address fence every cycle, lookups of the same banks take up to 6,163 cycles, within the interface's response bound of 9,472 but far above the L2-hit latency. |
-| Fences barely tested at the top level | Only `epoch_wrap` issues fences at the top level (hfence.vvma x0, x0 and hfence.gvma x0, vmid, with no table change), so the two-cycle take-effect bound, address fences and the fill-versus-fence races are not measured. |
-| G-TLB assertion under hfence.gvma | `dv/tb` test `epoch_wrap` on seed 2, which mixes hfence.gvma x0, vmid into a stream of context fences on one VM, stops on the `FillHeld` assertion of dkt_gtlb. An assertion cannot be listed in `dv/known_issues.txt`, so `make test` fails on that line. Seed 1 runs hfence.vvma only and passes. |
-| Back-to-back misses to one page | `dv/tb` test `same_page`: the third of several misses to one page offered on consecutive cycles is taken 5 cycles late although miss slots are free. Lookups, reads and responses are correct. Listed in `dv/known_issues.txt`. |
+| Fences barely tested at the top level | Only `epoch_wrap` issues fences at the top level (hfence.vvma x0, x0 and hfence.gvma x0, vmid, with no table change). It wraps one VMID's VS epoch four times under lookup traffic on every core with every bound met, but the two-cycle take-effect bound, address fences and the fill-versus-fence races are not measured. |
 | Broadcast-ack and restart-limit rules not built | The rule that an instance acks a broadcast fence only after covered old responses are delivered, and the hold of covering fences after repeated walk restarts, are specified but not in the RTL. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends. A request offered then is accepted one cycle later. |
 | L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. No test reaches that case. |
