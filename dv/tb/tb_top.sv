@@ -120,8 +120,13 @@ module tb_top;
     longint unsigned seed;
 
     after_first_edge = 1'b0;
+    // set on the falling edge, so that the first rising edge never races the check
     fork
-      @(posedge clk) after_first_edge = 1'b1;
+      begin
+        @(posedge clk);
+        @(negedge clk);
+        after_first_edge = 1'b1;
+      end
     join_none
     dut_if.rst_n = 1'b0;
     dut_if.core_req_valid = '0;
