@@ -120,12 +120,10 @@ module tb_top;
     longint unsigned seed;
 
     after_first_edge = 1'b0;
-    // set on the falling edge, so that the first rising edge never races the check
     fork
       begin
         @(posedge clk);
-        @(negedge clk);
-        after_first_edge = 1'b1;
+        @(negedge clk) after_first_edge = 1'b1;
       end
     join_none
     dut_if.rst_n = 1'b0;
