@@ -486,6 +486,118 @@ read pointer wrapping to one, the age matrix ordering simultaneous
 allocations the other way round. The proofs say nothing about the units
 that use the library, which are covered by simulation only.
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench with Verilator line and
+user coverage (``--coverage-line --coverage-user``) and runs the short tests
+on their listed seeds: smoke, modes, corners, merge, reset, l1_hit_rate,
+l2_hit_latency, walk_reads, random on its 20,000-request line, and every
+fence test but the 100,000-request fence_random line. The data files are
+merged with verilator_coverage, and the script counts the points that fall
+in rtl/, by unit. Verilator places a line point on each block of procedural
+code (always blocks, functions, case arms) and a branch point on each arm of
+an if. The line figure counts the source lines those blocks span, so
+continuous assignments and declarations carry no point. A point of a module
+with several instances is covered when any instance reaches it. The data
+file is written only at $finish, so a run that stops on an error adds
+nothing. The script also reports every cover property of the RTL with its
+count. The target requires 90% of the lines and 90% of the branches in
+total, every cover property reached and every run passing, and fails
+otherwise. The unit testbenches and the longer top-level tests are not
+included.
+
+One point is excluded, with its reason printed by the script:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Line
+     - Reason
+   * - dkt_scrub, default arm of the sweep state case
+     - The case lists all four encodings of the two-bit state, so the
+       default arm cannot be reached.
+
+Measured by ``make coverage`` (21 of 22 runs wrote data):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Share
+     - Branches
+     - Share
+   * - ctx
+     - 121 of 143
+     - 84.6%
+     - 75 of 90
+     - 83.3%
+   * - dkt_top
+     - 17 of 17
+     - 100%
+     - 15 of 16
+     - 93.8%
+   * - l1
+     - 110 of 110
+     - 100%
+     - 148 of 148
+     - 100%
+   * - l2
+     - 265 of 271
+     - 97.8%
+     - 119 of 124
+     - 96.0%
+   * - lib
+     - 42 of 42
+     - 100%
+     - 29 of 30
+     - 96.7%
+   * - pte
+     - 13 of 13
+     - 100%
+     - 6 of 6
+     - 100%
+   * - scrub
+     - 15 of 15
+     - 100%
+     - 14 of 14
+     - 100%
+   * - sdn
+     - 130 of 139
+     - 93.5%
+     - 82 of 102
+     - 80.4%
+   * - walk
+     - 277 of 285
+     - 97.2%
+     - 78 of 80
+     - 97.5%
+   * - wc
+     - 179 of 183
+     - 97.8%
+     - 113 of 120
+     - 94.2%
+   * - wsched
+     - 56 of 56
+     - 100%
+     - 41 of 42
+     - 97.6%
+   * - Total
+     - 1,225 of 1,274
+     - 96.2%
+     - 720 of 772
+     - 93.3%
+
+The totals meet the 90% targets, and the four cover properties of the walk
+scheduler (FourLaneMerge, QueueFullBackpressure, AttachOnBroadcast,
+AttachWhileMoving) are reached. The target still fails, because
+fence_sweep stops on its own errors (the first access after an L2-hit fence
+read memory) and so adds no data. Two units are below 90% on their own: ctx
+(84.6% of lines, 83.3% of branches), where context and VMID eviction and
+the epoch step are not reached by these tests, and sdn (80.4% of branches).
+
 Cover points
 ------------
 
@@ -514,12 +626,11 @@ first three stop at the G-TLB assertion. Before it, bcast_local_effect
 measured 2 cycles of local take-effect at instance 3 for sfence.vma with V
 clear (x0 with x0 and x0 with an ASID, local and broadcast). It has not been
 built or run with the shootdown tree, so the 64-cycle broadcast completion is
-not measured. Coverage measurement, formal proofs, synthesis and layout have
-not been run. The fence tests exist but most of them stop at a
+not measured. Synthesis and layout have not been run. The fence tests exist but most of them stop at a
 G-TLB assertion, and two find stale translations after address fences on
 upper-half pages. The known issues list in the README names each.
 Fence tests at the top level other than the context-fence stream of
 epoch_wrap (the take-effect bound, address fences, fills racing each fence
-type, the design-review sweeps), the four-instance tree, coverage
-measurement, formal proofs, synthesis and layout have not been run. The known
+type, the design-review sweeps), the four-instance tree, synthesis and
+layout have not been run. The known
 issues list in the README names each.
