@@ -412,6 +412,192 @@ Unit testbenches
      - VS walk cache levels and fences, G-TLB sizes, replacement, epochs,
        G walk cache, the lookup hold during a GPA probe, scrub and epoch wrap.
 
+Formal
+------
+
+``make formal`` proves the common library with SymbiYosys at small sizes.
+Each proof wraps one module in dv/formal with a reference written beside it
+(a shift-register queue for the FIFO, an oldest-first list of slots for the
+age matrix, plain loops for the reductions) and asserts equality with it
+every cycle. Reset is asserted in the first cycle and is free afterwards, so
+every property also holds across reset in mid-traffic. All proofs run in
+prove mode with abc pdr and close unbounded. The properties are plain
+clocked assertions of one expression each, because read_slang takes nothing
+else. An implication is written as ``!a || b``, and a counter or a history
+register in the wrapper stands in for a sequence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 14 12 16
+
+   * - Property
+     - Module
+     - Sizes
+     - Mode
+     - Result
+   * - Output data equals the head of the reference queue (nothing lost,
+       duplicated or reordered), count equals the reference count, valid
+       exactly when not empty, ready exactly when not full from the second
+       cycle after reset, no push when full, no pop when empty (InOrder,
+       CountExact, EmptyExact, FullExact, NoOverflow, NoUnderflow)
+     - dkt_fifo
+     - WIDTH 3, DEPTH 4 and 3
+     - prove, unbounded
+     - pass
+   * - Grant one-hot or zero and a subset of the requests, found exactly
+       when a request is present, index names the grant (GrantOneHot,
+       GrantRequested, FoundExact, GrantWhenFound, IndexMatches)
+     - dkt_rr_arb
+     - WIDTH 4 and 5
+     - prove, unbounded
+     - pass
+   * - A request held high is granted after at most WIDTH-1 advancing
+       grants to other requesters, so within WIDTH cycles when advance_i is
+       held (WaitBounded). A limit of WIDTH-2 fails, so the bound is exact.
+     - dkt_rr_arb
+     - WIDTH 4 and 5
+     - prove, unbounded
+     - pass
+   * - Oldest requester, its index and found equal the first requester in
+       the reference order list, which appends new slots in index order
+       (FoundExact, OldestExact, IndexExact)
+     - dkt_age_matrix
+     - WIDTH 4 and 3
+     - prove, unbounded
+     - pass
+   * - Prefix OR, find-first grant, index and found, any-match and all-done
+       equal a loop over the bits (PrefixExact, FirstGrantExact,
+       FirstIndexExact, FirstFoundExact, AnyExact, DoneExact)
+     - dkt_prefix_or, dkt_find_first, dkt_any_match, dkt_all_done
+     - WIDTH 2, 3, 5, 8 and 13
+     - prove, unbounded
+     - pass
+
+The same wrappers are built by Verilator with -Wall, and the testbench
+tb_formal drives them for 20,000 cycles of random stimulus on three seeds,
+with reset about once in 1,000 cycles and flush once in 100, so every
+property also runs as a concurrent assertion next to the modules' own. The
+target prints one line per proof and per seed and fails on any result other
+than a pass, including a time-out of five minutes or a missing tool. It
+takes about 30 seconds with JOBS=2, most of it the Verilator build.
+
+A planted fault in a copy of each module was caught by its proof: the FIFO
+read pointer wrapping to one, the age matrix ordering simultaneous
+allocations the other way round. The proofs say nothing about the units
+that use the library, which are covered by simulation only.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench with Verilator line and
+user coverage (``--coverage-line --coverage-user``) and runs the short tests
+on their listed seeds: smoke, modes, corners, merge, reset, l1_hit_rate,
+l2_hit_latency, walk_reads, random on its 20,000-request line, and every
+fence test but the 100,000-request fence_random line. The data files are
+merged with verilator_coverage, and the script counts the points that fall
+in rtl/, by unit. Verilator places a line point on each block of procedural
+code (always blocks, functions, case arms) and a branch point on each arm of
+an if. The line figure counts the source lines those blocks span, so
+continuous assignments and declarations carry no point. A point of a module
+with several instances is covered when any instance reaches it. The data
+file is written only at $finish, so a run that stops on an error adds
+nothing. The script also reports every cover property of the RTL with its
+count. The target requires 90% of the lines and 90% of the branches in
+total, every cover property reached and every run passing, and fails
+otherwise. The unit testbenches and the longer top-level tests are not
+included.
+
+One point is excluded, with its reason printed by the script:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Line
+     - Reason
+   * - dkt_scrub, default arm of the sweep state case
+     - The case lists all four encodings of the two-bit state, so the
+       default arm cannot be reached.
+
+Measured by ``make coverage`` (21 of 22 runs wrote data):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Share
+     - Branches
+     - Share
+   * - ctx
+     - 121 of 143
+     - 84.6%
+     - 75 of 90
+     - 83.3%
+   * - dkt_top
+     - 17 of 17
+     - 100%
+     - 15 of 16
+     - 93.8%
+   * - l1
+     - 110 of 110
+     - 100%
+     - 148 of 148
+     - 100%
+   * - l2
+     - 265 of 271
+     - 97.8%
+     - 119 of 124
+     - 96.0%
+   * - lib
+     - 42 of 42
+     - 100%
+     - 29 of 30
+     - 96.7%
+   * - pte
+     - 13 of 13
+     - 100%
+     - 6 of 6
+     - 100%
+   * - scrub
+     - 15 of 15
+     - 100%
+     - 14 of 14
+     - 100%
+   * - sdn
+     - 130 of 139
+     - 93.5%
+     - 82 of 102
+     - 80.4%
+   * - walk
+     - 277 of 285
+     - 97.2%
+     - 78 of 80
+     - 97.5%
+   * - wc
+     - 179 of 183
+     - 97.8%
+     - 113 of 120
+     - 94.2%
+   * - wsched
+     - 56 of 56
+     - 100%
+     - 41 of 42
+     - 97.6%
+   * - Total
+     - 1,225 of 1,274
+     - 96.2%
+     - 720 of 772
+     - 93.3%
+
+The totals meet the 90% targets, and the four cover properties of the walk
+scheduler (FourLaneMerge, QueueFullBackpressure, AttachOnBroadcast,
+AttachWhileMoving) are reached. The target still fails, because
+fence_sweep stops on its own errors (the first access after an L2-hit fence
+read memory) and so adds no data. Two units are below 90% on their own: ctx
+(84.6% of lines, 83.3% of branches), where context and VMID eviction and
+the epoch step are not reached by these tests, and sdn (80.4% of branches).
+
 Cover points
 ------------
 
@@ -440,12 +626,11 @@ first three stop at the G-TLB assertion. Before it, bcast_local_effect
 measured 2 cycles of local take-effect at instance 3 for sfence.vma with V
 clear (x0 with x0 and x0 with an ASID, local and broadcast). It has not been
 built or run with the shootdown tree, so the 64-cycle broadcast completion is
-not measured. Coverage measurement, formal proofs, synthesis and layout have
-not been run. The fence tests exist but most of them stop at a
+not measured. Synthesis and layout have not been run. The fence tests exist but most of them stop at a
 G-TLB assertion, and two find stale translations after address fences on
 upper-half pages. The known issues list in the README names each.
 Fence tests at the top level other than the context-fence stream of
 epoch_wrap (the take-effect bound, address fences, fills racing each fence
-type, the design-review sweeps), the four-instance tree, coverage
-measurement, formal proofs, synthesis and layout have not been run. The known
+type, the design-review sweeps), the four-instance tree, synthesis and
+layout have not been run. The known
 issues list in the README names each.
