@@ -154,6 +154,10 @@ module tb_tree;
     assign up_tx_credit[Child]          = link_if[l].up_credit_tx;
   end
 
+  // Async reset flops hold their random initial value until the first edge, because reset is
+  // already low at time 0 and gives no negedge, so idle ports are checked from the second edge.
+  bit after_first_edge;
+
   // ports with nothing attached
   assign up_rx_valid[ROOT_INSTANCE]  = 1'b0;
   assign up_rx_flit[ROOT_INSTANCE]   = '0;
@@ -166,14 +170,16 @@ module tb_tree;
         assign down_tx_credit[i][k] = '0;
 
         open_port_idle :
-        assert property (@(posedge clk) !down_tx_valid[i][k] && down_rx_credit[i][k] == '0)
+        assert property (@(posedge clk) disable iff (!after_first_edge)
+          !down_tx_valid[i][k] && down_rx_credit[i][k] == '0)
         else $error("instance %0d down port %0d active with no child present", i, k);
       end
     end
   end
 
   root_up_idle :
-  assert property (@(posedge clk) !up_tx_valid[ROOT_INSTANCE] && up_rx_credit[ROOT_INSTANCE] == '0)
+  assert property (@(posedge clk) disable iff (!after_first_edge)
+    !up_tx_valid[ROOT_INSTANCE] && up_rx_credit[ROOT_INSTANCE] == '0)
   else $error("root up port active");
 
   initial begin
@@ -191,6 +197,13 @@ module tb_tree;
     links[0] = link_if[0];
     links[1] = link_if[1];
     links[2] = link_if[2];
+    after_first_edge = 1'b0;
+    fork
+      begin
+        @(posedge clk);
+        @(negedge clk) after_first_edge = 1'b1;
+      end
+    join_none
     foreach (duts[i]) begin
       duts[i].rst_n = 1'b0;
       duts[i].core_req_valid = '0;
