@@ -4,8 +4,9 @@ Dickite-TLB is a nested-paging translation subsystem for a cluster of eight
 RISC-V cores with the hypervisor extension. It translates guest-virtual
 addresses to host-physical addresses under Sv39 and Sv48 over Sv39x4 and
 Sv48x4 (and bare at either stage), with Svnapot and Svpbmt, and kills a whole
-VM's or address space's translations in two cycles with epoch-tagged lazy
-shootdown. One instance serves one eight-core cluster.
+VM's or address space's translations with epoch-tagged lazy shootdown. One
+instance serves one eight-core cluster, and the instances of a die are joined
+by a shootdown tree.
 
 ```
  core 0..7 ──► dkt_l1 (8 slices, 64 entries each) ──► dkt_l2 (4 SRAM banks x 128 x 8, 1G array)
@@ -29,25 +30,31 @@ shootdown. One instance serves one eight-core cluster.
 - 16 two-stage walkers sharing one step pipeline, a 64-entry VS walk cache,
   a 512-entry G-stage TLB and a 32-entry G walk cache.
 - 64-entry VMID table and 128-entry context table with 8-bit epochs, used
-  bits, floors and a background scrubber.
-- Local fences (sfence.vma, hfence.vvma, hfence.gvma in every operand form)
-  through the fence unit, in the RTL but not yet tested at the top level.
+  bits, floors and a background scrubber with a bounded urgent mode.
+- sfence.vma, hfence.vvma and hfence.gvma in every operand form. A context
+  fence takes effect for lookups handshaken two cycles after it, and a fence
+  is answered only once every response formed before it has been accepted.
+- Broadcast fences over the shootdown tree: one up-link and two down-links of
+  96-bit flits with two credit classes, root ordering, in-order acks, and a
+  hold of new fences while a walk has been restarted twice by fences.
 - AXI4 64-bit read master with 16 IDs, one per walker.
 
-What is not yet supported is listed under known issues below.
+What is not yet done or not yet measured is listed under known issues below.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, with `.f` file lists (`rtl/dkt_top.f` is the whole block) |
-| `dv/unit/` | unit testbenches (library, context tables, walk scheduler, walker, walk caches) |
-| `dv/tb/` | top-level testbench |
+| `dv/unit/` | unit testbenches (library, context tables, walk scheduler, walker, walk caches and L2 bank, fence unit and tree links) |
+| `dv/tb/` | single-instance top-level testbench |
+| `dv/tree/` | four-instance top-level testbench (a shootdown tree two hops deep) |
+| `dv/formal/` | SymbiYosys proofs of the common library |
 | `dv/model/` | C reference model, reached over DPI |
 | `dv/rumur/` | Murphi models of the fence protocol |
 | `dv/mutants/` | mutant table |
 | `doc/` | interface, architecture, design review, test plan, fence models |
-| `syn/` | SDC and RAM macro models for the ASAP7 flow |
+| `syn/` | flow configuration, SDC, timing script and RAM macro models for the ASAP7 flow |
 | `include/` | C header with the port encodings |
 
 ## Running
@@ -66,50 +73,45 @@ runs.
 
 ## Measured results
 
-Measured by the top-level testbench, `make test UNIT=dv/tb`, single
-instance, zero contention.
+Measured by the single-instance top-level testbench, `make test UNIT=dv/tb`,
+at zero contention unless the row says otherwise. Each test prints its
+figures on `MEASURE` lines.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Lookups per cycle at L1 hit, eight cores | 8 | 8.00 | `l1_hit_rate` |
-| Lookups per cycle at L1 hit, V alternating | 8 | 8.00 | `l1_hit_rate` |
+| Lookups per cycle at L1 hit, V alternating on every core | 8 | 8.00 | `l1_hit_rate` |
 | L1 miss, L2 hit, request to response (4K, 64K, 2M, 1G) | at most 8 cycles | 7, 7, 7, 7 | `l2_hit_latency` |
 | Reads of a cold Sv48-over-Sv48x4 4K walk | 24 | 24 | `walk_reads` |
 | Reads of a walk with the VS walk cache and G-TLB warm | 1 | 1 | `walk_reads` |
-| Reads of cold walks of other modes and leaf sizes | the model's count | equal in all 9 cases | `walk_reads` |
-| Reads of warm walks to 4K, 64K, 2M and 1G leaves | 1 | 1 in all 6 cases | `walk_reads` |
-
-The fence figures below come from the fence tests of `make test UNIT=dv/tb`.
-The G-TLB assertion named under known issues stops most of those runs under
-`make test`, so the figures marked with an asterisk were read from the same
-build's simulator run by hand with `+verilator+error+limit+100000`, which
-reports that assertion and goes on.
-
-| Figure | Target | Measured | Test |
-|---|---|---|---|
+| Reads of cold walks of eight other modes and leaf sizes | the model's count | equal in every case | `walk_reads` |
 | Context fence take-effect, every form, from its handshake | at most 2 cycles | 2 | `fence_take_effect` |
-| Address fence (hfence.vvma va, sfence.vma va) take-effect for lookups, lower-half pages | by its answer | 2 (answer after 9) | `fence_take_effect` |
-| Address fence take-effect for lookups, upper-half pages | by its answer | 7 (answer after 9) | `fence_take_effect` |
-| Eight cores fencing in one cycle, each from its own handshake | at most 2 cycles | 2, handshakes over 8 cycles | `fence_all_cores`* |
-| 512 hfence.gvma gpa on one VMID with fills between, and another VMID's fences | at most 2 cycles | 2 and 2, answers within 11 and 6 cycles | `fence_burst`* |
-| Worst lookup latency under an address fence every cycle on the same banks | response bound 9,472 | 6,163 (0.13 lookups per cycle) | `fence_stream` |
+| Eight cores fencing in one cycle, each from its own handshake | at most 2 cycles | 2 | `fence_all_cores` |
+| 512 hfence.gvma gpa on one VMID with fills between, and another VMID's fences meanwhile | at most 2 cycles | 2 and 2 | `fence_burst` |
+| Worst lookup latency under an address fence every cycle on the same banks | within the response bound (9,472) | 5,657 | `fence_stream` |
+| Epoch wraps under lookup traffic on every core, with every response and fence in its bound | no hang | 4 VS wraps (and 1 G wrap on seed 2) in about 1,030 fences | `epoch_wrap` |
+| Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 67.6% translated, no mismatch | `random` |
 
-Not measured yet: the 64-cycle broadcast bound (no four-instance
-testbench), and timing at 2.6 ns (no synthesis run).
+TREE_RESULTS
+
+Synthesis (`make synth`) has not completed on the whole block, so there is
+no cell count, area or slack yet. See known issues.
 
 ## Known issues
 
-The test runner treats the tests listed in `dv/known_issues.txt` as known
-issues. They run in every `make test` and do not fail it.
+The test runner reads `dv/known_issues.txt`. A listed test still runs in
+every `make test`, and its run counts as known only when every error line it
+prints matches the listed pattern, so any other mismatch, hang or assertion
+still fails.
 
 | Issue | Reason |
 |---|---|
-| Walker restart under stress | `dv/unit/walk` test `stress` on seed 6 sees a restarted walk read a VS entry where a G-stage read of the table address is due, then commit an L2 fill the reference does not expect. Listed in `dv/known_issues.txt`. |
-| Urgent scrub in the G-TLB | `dv/unit/wc` test `random` on seed 14 sees an urgent scrub set wait past the testbench bound while lookups keep the G-TLB busy. Listed in `dv/known_issues.txt`. |
-| Shootdown tree not built | A fence with the broadcast bit is applied in its own instance only. The shootdown links stay idle (no valid, no credit), and the four-instance testbench does not exist yet. |
-| Fences barely tested at the top level | Only `epoch_wrap` issues fences at the top level (hfence.vvma x0, x0 and hfence.gvma x0, vmid, with no table change). It wraps one VMID's VS epoch four times under lookup traffic on every core with every bound met, but the two-cycle take-effect bound, address fences and the fill-versus-fence races are not measured. |
-| Broadcast-ack and restart-limit rules not built | The rule that an instance acks a broadcast fence only after covered old responses are delivered, and the hold of covering fences after repeated walk restarts, are specified but not in the RTL. |
-| First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends. A request offered then is accepted one cycle later. |
-| L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. No test reaches that case. |
-| Mutants | Only the rows of units whose own testbench passes (context tables, walk scheduler) are enabled. The other rows wait for their units' tests to name them. |
-| Not run | Coverage, formal proofs, synthesis, layout and the gate-level check have not been run. |
+| L2 fill missing in early fence passes | In `dv/tb` test `fence_sweep` the first L2-hit pass of each VA fence form finds the page that another core walked 20 cycles earlier missing from the L2, so those passes test a walk instead of an L2 hit. No response is wrong. The cause is not found yet. Listed in `dv/known_issues.txt`. |
+| Address fence stream throughput | Under an address fence every cycle on the same banks, lookups wait up to 5,657 cycles (`fence_stream`), within the response bound but far above the L2-hit latency, because probes keep at least half of each bank. |
+| Synthesis and timing not measured | `make synth` runs the ASAP7 flow, but its technology mapping did not finish on the whole block in the time available (ABC ran for over 45 minutes on dkt_ctx alone). dkt_wsched alone through the same configuration gives 30,336 cells and +249.6 ps worst slack at 2.6 ns, run by hand, not by `make synth`. No path has been fixed for timing, and layout and the gate-level check have not been run. |
+| Coverage | COVERAGE_LINE |
+| Mutants | MUTANT_LINE |
+| Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
+| Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, every new fence is held at every core port, not only the fences that cover that walk. |
+| First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
+| L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. No test checks that case on its own. |
