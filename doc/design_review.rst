@@ -25,7 +25,7 @@ not pass, says so in the last column.
      - high
      - No-fill bit per miss slot, set by any fence covering the slot while it
        is outstanding. A clear wins over a refill on the same edge.
-     - Fix in the RTL (L1 no-fill bits). dv/tb fence_sweep sweeps both fence kinds over an L2-hit refill and a walk-result delivery. It fails on upper-half pages (README known issues).
+     - Fix in the RTL (L1 no-fill bits and re-lookup of covered slots). dv/tb fence_sweep sweeps both fence kinds over an L2-hit refill and a walk-result delivery and finds no stale answer. Its early L2-hit passes find no L2 entry (README known issues).
    * - 2
      - 512 hfence.gvma gpa fences on one VMID exhaust the 8-bit epoch window
        and stall the whole fence unit, so other VMs miss their bounds.
@@ -49,14 +49,14 @@ not pass, says so in the last column.
      - Tables keyed by raw values, both CAMs searched in parallel in t+1 with
        registered match lines, precomputed next epochs loaded in t+2. A slice
        takes a fence only with the fence unit's grant.
-     - Fix in the RTL. dv/unit/ctx fence_kinds checks status and masks at exactly t+2. dv/tb fence_take_effect and fence_all_cores measure 2 cycles (fence_all_cores stops at a G-TLB assertion). No tree apply in the same cycle, no synthesis run.
+     - Fix in the RTL. dv/unit/ctx fence_kinds checks status and masks at exactly t+2. dv/tb fence_take_effect and fence_all_cores measure 2 cycles. Synthesis timing of the fence path has not been measured.
    * - 5
      - A broadcast fence from a leaf instance took effect locally only after
        its round trip through the root.
      - high
      - The origin applies its broadcast fence at once. The apply that comes
        back only counts toward its ack.
-     - Not built: the shootdown tree is not in the RTL yet.
+     - Built: the origin applies its own broadcast at once and only counts the apply that returns. dv/unit/sdn passes on a four-instance tree. The top-level measurement is dv/tree bcast_local_effect (see README for its state).
    * - 6
      - A VS 2M leaf over G 4K pages is fenced at its base. Probes at the 4K
        combined size leave the other 4K entries of the 2M page live.
@@ -64,7 +64,7 @@ not pass, says so in the last column.
      - Combined entries record their VS leaf size and flop arrays probe at
        it. An L2 fill of a split entry sets a split bit, and an address fence
        that meets it is escalated to an epoch advance.
-     - Fix in the RTL (VS leaf size in entries, split bits). dv/unit/ctx split passes. dv/tb fence_split checks every filled page and a mid-walk page, and stops at a G-TLB assertion.
+     - Fix in the RTL (VS leaf size in entries, split bits). dv/unit/ctx split and dv/tb fence_split pass.
    * - 7
      - A poisoned walk went on reading tables after its fence retired and
        returned a mix of old and new table contents.
@@ -72,14 +72,14 @@ not pass, says so in the last column.
      - Poison restarts the walk from the root after its outstanding read is
        drained. Only a walk poisoned after its last read answers, and it
        fills nothing.
-     - dv/unit/walk poison passes (poison at every step, restart, no fill). dv/tb fence_poison reuses the old leaf table after each fence and stops at a G-TLB assertion. dv/tb fence_random changes tables between fences.
+     - dv/unit/walk poison and restart pass (restart at every step, cold and warm caches, read outstanding and answered). dv/tb fence_poison passes with the old leaf table reused after each fence, and dv/tb fence_random changes tables between fences.
    * - 8
      - A loop of address fences keeps two banks busy with probes, so fills and
        lookups to them never win.
      - medium
      - Age guard in bank arbitration: a fill or lookup that waited 8 cycles
        takes the next bank cycle.
-     - Fix in the RTL (L2 age guard). dv/tb fence_stream passes (worst lookup 6,163 cycles against the bound of 9,472).
+     - Fix in the RTL (L2 age guard). dv/tb fence_stream passes (worst lookup 5,657 cycles against the bound of 9,472), and dv/unit/wc bank_urgent checks a fill against a probe stream at bank level.
    * - 9
      - Four misses to one page on consecutive cycles send four L2 lookups and
        leave the page in several L1 entries.
@@ -100,20 +100,20 @@ not pass, says so in the last column.
      - high
      - An address fence sets the no-fill bit of every outstanding slot of the
        fenced contexts, whatever its address.
-     - Fix in the RTL (L1 slots). dv/tb fence_corners (2M refill part) passes that part.
+     - Fix in the RTL (L1 slots). dv/tb fence_corners (2M refill part) passes.
    * - R2
      - A request made after a context fence merges into a miss slot that
        still returns the old translation.
      - high
      - A slot with its no-fill bit set accepts no secondaries.
-     - Fix in the RTL (L1 slots). dv/tb fence_corners (late-merge part, address fences) fails on an upper-half page.
+     - Fix in the RTL (L1 slots, and lookups keyed by rs1[49:12] like the fence page). dv/tb fence_corners passes, late-merge part included.
    * - R3
      - A remote instance acks a broadcast fence while a covered old result is
        still waiting for its core, which accepts it after the fence retired.
      - high
      - Before an instance acks, covered results not yet presented are looked
        up again, and covered responses already valid must be accepted.
-     - Not built. The rule is in the interface specification.
+     - Built: a slot covered by a fence drops a result not yet on its port and looks it up again, and a fence completes only after every slice has drained the responses formed before it. dv/unit/sdn checks the drain count, dv/tb fence tests pass with it in place. The remote case is dv/tree bcast_covered_response (see README for its state).
    * - R4
      - Two harts use ASID 0 with different page tables and share
        translations, because the context key had no root.
@@ -134,4 +134,4 @@ not pass, says so in the last column.
      - medium
      - After a set number of restarts of one walk, covering fences are held
        at the core ports until that walk ends.
-     - Not built. The rule is in the design review only.
+     - Built: dkt_walk raises a hold after two restarts of one walk, and every instance holds new fences at its core ports while any hold is up (SDN_MSG_HOLD on the tree). dv/unit/walk restart_limit and dv/unit/sdn hold pass. The top-level case is dv/tree restart_limit (see README for its state).

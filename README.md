@@ -59,17 +59,21 @@ What is not yet done or not yet measured is listed under known issues below.
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur for the
-models. `bash .ci/run` installs what is missing and runs the checks that CI
-runs.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
+rumur for the models and OpenROAD-flow-scripts for synthesis. `bash .ci/run`
+installs what is missing from apt and runs the checks that CI runs (lint,
+elab, test, formal, mutants).
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every file list |
 | `make elab` | Yosys elaboration of the whole block, no latch, loop, undriven or multiply driven net |
-| `make test` | every unit testbench and the top-level testbench (`UNIT=dv/tb`, `TEST=name` to select) |
+| `make test` | every unit testbench and both top-level testbenches (`UNIT=dv/tb`, `UNIT=dv/tree`, `TEST=name` to select) |
+| `make formal` | SymbiYosys proofs of the common library, and the same properties as assertions in Verilator |
 | `make mutants` | the enabled rows of the mutant table |
-| `make model` | the rumur models (outside CI) |
+| `make coverage` | line and branch coverage of `rtl/` on a subset of `dv/tb` tests (outside CI) |
+| `make model` | the rumur models of the fence and tree protocols (outside CI) |
+| `make synth` | ASAP7 synthesis of `dkt_top` and slow-corner timing of the netlist (outside CI) |
 
 ## Measured results
 
@@ -109,8 +113,8 @@ still fails.
 | L2 fill missing in early fence passes | In `dv/tb` test `fence_sweep` the first L2-hit pass of each VA fence form finds the page that another core walked 20 cycles earlier missing from the L2, so those passes test a walk instead of an L2 hit. No response is wrong. The cause is not found yet. Listed in `dv/known_issues.txt`. |
 | Address fence stream throughput | Under an address fence every cycle on the same banks, lookups wait up to 5,657 cycles (`fence_stream`), within the response bound but far above the L2-hit latency, because probes keep at least half of each bank. |
 | Synthesis and timing not measured | `make synth` runs the ASAP7 flow, but its technology mapping did not finish on the whole block in the time available (ABC ran for over 45 minutes on dkt_ctx alone). dkt_wsched alone through the same configuration gives 30,336 cells and +249.6 ps worst slack at 2.6 ns, run by hand, not by `make synth`. No path has been fixed for timing, and layout and the gate-level check have not been run. |
-| Coverage | COVERAGE_LINE |
-| Mutants | MUTANT_LINE |
+| Coverage outside CI | `make coverage` measures 96.2% of lines and 93.3% of branches of `rtl/` (ctx 84.6% and 83.3%, sdn 93.5% and 80.4%) on a subset of the `dv/tb` tests, run once by hand. It is not part of CI because its build and runs add about ten minutes, and it leaves out the unit, tree and long top-level tests. The context and VMID eviction paths of dkt_ctx are not reached by those tests. |
+| Mutants | 24 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M15 (named `fence_split`) and M27 (named `fence_sweep`, which is a known issue) are not enabled yet, M14 and M30 have no test that kills them, and M19 is believed equivalent but not proved, with both waivers used. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, every new fence is held at every core port, not only the fences that cover that walk. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
