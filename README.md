@@ -96,7 +96,14 @@ figures on `MEASURE` lines.
 | Epoch wraps under lookup traffic on every core, with every response and fence in its bound | no hang | 4 VS wraps (and 1 G wrap on seed 2) in about 1,030 fences | `epoch_wrap` |
 | Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 67.6% translated, no mismatch | `random` |
 
-TREE_RESULTS
+Measured by the four-instance testbench, `make test UNIT=dv/tree`, on a tree
+of four instances two hops deep (root, two children, one grandchild).
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Broadcast fence, origin handshake to its response, all 16 walkers of every instance busy, every form from every instance | at most 64 cycles | 18 to 25 | `bcast_walkers_busy` |
+| Broadcast fence take-effect in its own instance, at a leaf, the middle node and the root | at most 2 cycles | 2, 2, 2 | `bcast_local_effect` |
+| Context fence take-effect in the tree | at most 2 cycles | 2 | `bcast_local_effect` |
 
 Synthesis (`make synth`) has not completed on the whole block, so there is
 no cell count, area or slack yet. See known issues.
@@ -110,6 +117,9 @@ still fails.
 
 | Issue | Reason |
 |---|---|
+| Late answers under random broadcasts | `dv/tree` test `bcast_random` on seed 1 answers some translations more than 10,240 cycles after they were accepted, while broadcasts from every instance keep restarting walks. The run completes and 150 broadcasts are answered, but the testbench shows only its first 40 errors, so other errors of that run may be hidden. The cause is not found yet. Listed in `dv/known_issues.txt`. Seed 2 passes. |
+| Restart limit not effective at the top level | `dv/tree` test `restart_limit`: a miss under a stream of covering fences from another core (local and broadcast forms) is not answered within its bound and the instance stops making progress, so the second plan review's case 6 is not closed at the top level even though `dv/unit/walk restart_limit` and `dv/unit/sdn hold` pass. Listed in `dv/known_issues.txt`. |
+| Reset of the tree in mid-broadcast | `dv/tree` test `tree_reset` (both seeds): after a reset of all four instances while broadcasts are in flight, the link checker reports reused tags and applies and dones out of the root's order, and broadcasts answered without being seen on the links. It is not yet known whether the checker or the tree keeps state across the reset. Listed in `dv/known_issues.txt`. |
 | L2 fill missing in early fence passes | In `dv/tb` test `fence_sweep` the first L2-hit pass of each VA fence form finds the page that another core walked 20 cycles earlier missing from the L2, so those passes test a walk instead of an L2 hit. No response is wrong. The cause is not found yet. Listed in `dv/known_issues.txt`. |
 | Address fence stream throughput | Under an address fence every cycle on the same banks, lookups wait up to 5,657 cycles (`fence_stream`), within the response bound but far above the L2-hit latency, because probes keep at least half of each bank. |
 | Synthesis and timing not measured | `make synth` runs the ASAP7 flow, but its technology mapping did not finish on the whole block in the time available (ABC ran for over 45 minutes on dkt_ctx alone). dkt_wsched alone through the same configuration gives 30,336 cells and +249.6 ps worst slack at 2.6 ns, run by hand, not by `make synth`. No path has been fixed for timing, and layout and the gate-level check have not been run. |
