@@ -406,10 +406,6 @@ module dkt_top
   localparam int unsigned R_STALL_W = $clog2(R_STALL_LIMIT + 2);
   localparam int unsigned LINKS = 2 * (NUM_CHILDREN + 1);
 
-  // credit bit of each message class
-  localparam int unsigned CLASS_REQUEST = 0;
-  localparam int unsigned CLASS_RESPONSE = 1;
-
   // terms of the properties are declared at module level, because the simulator samples
   // nets declared inside generate blocks after the clock edge
   logic [NUM_CORES-1:0] req_wait;
@@ -515,7 +511,7 @@ module dkt_top
 
       assign request_class = is_request_class(link_flit[link].msg);
       assign link_class_sent[link][class_index] = link_send[link] && (request_class
-          ? class_index == CLASS_REQUEST : class_index == CLASS_RESPONSE);
+          ? class_index == SDN_CLASS_REQUEST : class_index == SDN_CLASS_RESPONSE);
       assign credits_d[link][class_index] = credits_q[link][class_index]
           - CREDIT_W'(link_class_sent[link][class_index])
           + CREDIT_W'(link_credit[link][class_index]);
