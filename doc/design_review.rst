@@ -25,7 +25,7 @@ not pass, says so in the last column.
      - high
      - No-fill bit per miss slot, set by any fence covering the slot while it
        is outstanding. A clear wins over a refill on the same edge.
-     - Fix in the RTL (L1 no-fill bits and re-lookup of covered slots). dv/tb fence_sweep sweeps both fence kinds over an L2-hit refill and a walk-result delivery and finds no stale answer. Its early L2-hit passes find no L2 entry (README known issues).
+     - Fix in the RTL (L1 no-fill bits and re-lookup of covered slots). dv/tb fence_sweep sweeps both fence kinds over an L2-hit refill and a walk-result delivery and finds no stale answer. In its early L2-hit passes the fence removes the page before the hit reaches the slice, so those accesses walk.
    * - 2
      - 512 hfence.gvma gpa fences on one VMID exhaust the 8-bit epoch window
        and stall the whole fence unit, so other VMs miss their bounds.

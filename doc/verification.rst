@@ -132,7 +132,13 @@ that started before the fence is found whether or not the tables changed.
    * - fence_sweep
      - An address fence and a context fence handshaken in every cycle of an
        L2-hit refill and around the last read of a walk, then the next access
-       must read the leaf from memory and see the new tables.
+       must read the leaf from memory and see the new tables. The L2-hit
+       passes use a page walked by another core 20 cycles before, and an
+       unfenced pass of each form must hit. A fence handshaken before the
+       hit has reached the core may remove the page first, and that access
+       then walks, which the interface allows. From 8 cycles after the
+       request (the L2-hit limit) the access must hit, and each form must
+       have a pass that hits with its fence handshaken before the answer.
    * - fence_burst
      - 512 hfence.gvma gpa on one VMID, each after a fill that sets the used
        bit, with hfence.gvma vmid on another VMID every eighth fence and L2

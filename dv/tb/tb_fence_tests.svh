@@ -257,6 +257,7 @@ endclass
 class tb_fence_sweep_test extends tb_fence_base;
   localparam int SPAN = 12;
   localparam int FRESH = 2 * (SPAN + 3) + 1;
+  localparam int L2_HIT_LIMIT = 8;
 
   int vs;
   int g;
@@ -265,11 +266,13 @@ class tb_fence_sweep_test extends tb_fence_base;
   longint unsigned fresh[FRESH];
   int fresh_used;
   longint sweeps;
+  int raced_hits[2];
 
   function new(tb_env test_env);
     super.new(test_env);
     sweeps = 0;
     fresh_used = 0;
+    raced_hits = '{0, 0};
   endfunction
 
   virtual function void build();
@@ -333,10 +336,16 @@ class tb_fence_sweep_test extends tb_fence_base;
     if (fenced) fence_item = send_at(3, fence_req, name, start + longint'(offset));
     drain(name);
     data_offset = env.data_cycle.size() > 0 ? env.data_cycle[$] - first.accept_cycle : -1;
-    if (l2_hit && data_offset >= 0)
+
+    // a fence that lands while the lookup or its result is still in the slice may clear the page
+    // first, so the access walks, and only a fence from the l2-hit limit on leaves it alone
+    if (l2_hit && data_offset >= 0 &&
+        (!fenced || fence_item.accept_cycle - first.accept_cycle >= longint'(L2_HIT_LIMIT)))
       tb_log::error($sformatf(
                     "%s: the first access read memory, so the page was not in the l2", name));
     if (!fenced) return;
+    if (l2_hit && data_offset < 0 && fence_item.accept_cycle < first.valid_cycle)
+      raced_hits[form_index]++;
 
     // a walk that read the leaf two or more cycles after the fence may fill
     refreshed = 1'b0;
@@ -358,9 +367,20 @@ class tb_fence_sweep_test extends tb_fence_base;
     quiet_memory(3);
     env.log_reads = 1'b1;
 
-    // l2 hit answered in cycle 7, walk timed by an unfenced pass
+    // l2 hit answered in cycle 7, each form after an unfenced pass that must hit
+    for (int f = 0; f < 2; f++) pass(1, f, 0, 0, data_offset);
     for (int offset = -1; offset <= SPAN; offset++)
       for (int f = 0; f < 2; f++) pass(1, f, offset, 1, data_offset);
+    foreach (raced_hits[f]) begin
+      string name = fence_name(form(f, 0));
+      tb_log::measure($sformatf("fence_sweep_l2_hit_races %s", name), $sformatf("%0d", raced_hits[f]
+                      ));
+      if (raced_hits[f] == 0)
+        tb_log::error(
+            $sformatf(
+            "no %s landed during an l2-hit refill that still hit, so that race was not tested", name
+            ));
+    end
 
     pass(0, 0, 0, 0, data_offset);
     response = data_offset;
