@@ -172,6 +172,39 @@ that started before the fence is found whether or not the tables changed.
        bit on every core, and a leaf change (VS, host or G) every 40 requests,
        each followed by a fence that covers it before the next change. 20,000
        requests on two seeds and 100,000 on a third.
+   * - fence_fill_race
+     - Sixteen fence forms (every hfence.gvma and hfence.vvma operand form,
+       sfence.vma with V set and clear in four forms each, and two broadcast
+       forms), each handshaken in every cycle from 2 cycles before the walk
+       reads the changed leaf to 32 cycles after the walk is answered, which
+       covers the last reads, the answer and the fills. hfence.gvma changes
+       the G leaf, every other form the VS or host leaf. The leaf changes
+       once the walker has read it, or just before the fence when the fence
+       comes first. Each pass starts with the form itself, so a context form
+       leaves the walk's own fill as the only one carrying the current epoch,
+       and every form is swept once more with a neighbour page walked first.
+       An unfenced pass must find the page in the L2 for a lookup
+       handshaken 24 cycles after the answer. The next access on the walking
+       core must read the changed leaf, unless a walk read it two or more
+       cycles after the fence, and must see the new tables. Eight runs take
+       two forms each.
+   * - fence_x0_all_cores
+     - All eight cores, each with its own VM and host context, send a fence
+       with x0 as rs1 or rs2 in the same cycle with four lookups of the
+       changed page behind it: first all cores the same form, for 14 forms
+       (hfence.gvma and hfence.vvma with x0, sfence.vma with V set and clear,
+       and two broadcast forms), then every core a different form. Context
+       forms must take effect from t+2 of their own handshake, and the model
+       binds each change from the first fence that covers it, whichever core
+       sent it.
+   * - fence_reset
+     - Cold walks on every core with reads outstanding, then a fence of every
+       core (context, address and broadcast forms) over a changed leaf with
+       lookups behind it. Reset is asserted inside cycle t+1 to t+12 of the
+       first fence handshake. Every core offers a fence and a translation from
+       the first cycle after reset (even cores the fence first). Ready must
+       stay low in that cycle, every request must be answered, and each
+       translation must read its changed leaf and see the current tables.
 
 Random traffic
 --------------

@@ -965,8 +965,8 @@ class tb_fence_corners_test extends tb_fence_base;
       // the inner request may be looked up again after the fence, and its new walk may fill
       refreshed = 1'b0;
       foreach (env.read_addr[i])
-        if (env.read_addr[i] == leaf && env.read_cycle[i] >= fence_item.accept_cycle + 2)
-          refreshed = 1'b1;
+      if (env.read_addr[i] == leaf && env.read_cycle[i] >= fence_item.accept_cycle + 2)
+        refreshed = 1'b1;
       clear_reads();
       next = send(1, request(vs, huge_va + 64'h1f_f000, ACC_LOAD), {name, " other inner"});
       drain(name);
@@ -1332,5 +1332,528 @@ class tb_fence_random_test extends tb_random_test;
     if (env.sb.checked != requests + changes)
       tb_log::error($sformatf(
                     "%0d requests issued, %0d answered", requests + changes, env.sb.checked));
+  endtask
+endclass
+
+// every fence form swept over the last reads and the fills of a walk, with the leaf changed once the
+// walker has read it
+class tb_fence_fill_race_test extends tb_fence_base;
+  localparam int FORMS = 16;
+  localparam int GROUP = 2;
+  localparam int LEAD = 2;
+  localparam int FILL_TAIL = 32;
+  localparam int SETTLE = 40;
+
+  typedef struct {
+    req_op_e op;
+    bit guest;
+    bit rs1_x0;
+    bit rs2_x0;
+    bit broadcast;
+  } form_t;
+
+  form_t forms[FORMS];
+  int vs;
+  int g;
+  int host;
+  longint unsigned page[FORMS];
+  longint unsigned neighbour[FORMS];
+  longint passes;
+  longint raced;
+  int group;
+
+  function form_t make(req_op_e op, bit guest, bit rs1_x0, bit rs2_x0, bit broadcast = 1'b0);
+    form_t form;
+    form.op = op;
+    form.guest = guest;
+    form.rs1_x0 = rs1_x0;
+    form.rs2_x0 = rs2_x0;
+    form.broadcast = broadcast;
+    return form;
+  endfunction
+
+  function new(tb_env test_env);
+    super.new(test_env);
+    passes = 0;
+    raced = 0;
+    group = -1;
+    forms = '{
+        make(OP_HFENCE_GVMA, 1, 1, 1),
+        make(OP_HFENCE_GVMA, 1, 1, 0),
+        make(OP_HFENCE_GVMA, 1, 0, 0),
+        make(OP_HFENCE_GVMA, 1, 0, 1),
+        make(OP_HFENCE_VVMA, 1, 1, 1),
+        make(OP_HFENCE_VVMA, 1, 1, 0),
+        make(OP_HFENCE_VVMA, 1, 0, 1),
+        make(OP_HFENCE_VVMA, 1, 0, 0),
+        make(OP_SFENCE_VMA, 1, 1, 1),
+        make(OP_SFENCE_VMA, 1, 0, 0),
+        make(OP_SFENCE_VMA, 0, 1, 1),
+        make(OP_SFENCE_VMA, 0, 1, 0),
+        make(OP_SFENCE_VMA, 0, 0, 1),
+        make(OP_SFENCE_VMA, 0, 0, 0),
+        make(OP_HFENCE_GVMA, 1, 1, 0, 1),
+        make(OP_HFENCE_VVMA, 1, 0, 0, 1)
+    };
+  endfunction
+
+  // +group=k runs forms 2k and 2k+1 only, so that the sweep can be split over several runs
+  virtual function void configure();
+    void'($value$plusargs("group=%d", group));
+  endfunction
+
+  // a page for each form and a neighbour in its leaf table
+  virtual function void build();
+    vs   = guest_space(8, 8, PAGE_4K, g);
+    host = host_space(8);
+    foreach (page[f]) begin
+      int space = forms[f].guest ? vs : host;
+      longint unsigned target;
+      page[f] = dkt_dpi_map_random(space, PAGE_4K, VS_RWX);
+      check_address(page[f], "a swept page");
+      if (page[f] == NO_ADDRESS) continue;
+      if (forms[f].guest) void'(dkt_dpi_cover(vs, page[f], PAGE_4K, G_RWX));
+      neighbour[f] = page[f] ^ 64'h1000;
+      target = final_gpa(space, page[f]) ^ 64'h1000;
+      if (dkt_dpi_map(space, neighbour[f], target, PAGE_4K, VS_RWX) != 0)
+        tb_log::error("test setup: neighbour page");
+      if (forms[f].guest) void'(dkt_dpi_cover(vs, neighbour[f], PAGE_4K, G_RWX));
+    end
+  endfunction
+
+  function int space_of(int f);
+    return forms[f].guest ? vs : host;
+  endfunction
+
+  function core_req_t form_fence(int f, bit broadcast);
+    longint unsigned address = page[f];
+    if (forms[f].op == OP_HFENCE_GVMA) address = final_gpa(vs, page[f]) >> 2;
+    return fence(space_of(f), forms[f].op, forms[f].rs1_x0, address, forms[f].rs2_x0, broadcast);
+  endfunction
+
+  // hfence.gvma covers a change of the g leaf, every other form one of its own leaf
+  function longint unsigned changed_leaf(int f);
+    if (forms[f].op == OP_HFENCE_GVMA) return g_leaf_addr(vs, g, page[f]);
+    return leaf_addr(space_of(f), page[f]);
+  endfunction
+
+  function longint first_read(longint unsigned addr, longint from);
+    foreach (env.read_addr[i])
+    if (env.read_addr[i] == addr && env.read_cycle[i] >= from) return env.read_cycle[i];
+    return -1;
+  endfunction
+
+  // an unfenced pass gives the leaf read and the answer, and shows the l2 fill inside the window
+  task timing(int f, bit warm, output longint leaf_read, output longint answer);
+    int space = space_of(f);
+    longint unsigned leaf = changed_leaf(f);
+    string name = $sformatf(
+        "%s%s timing", fence_name(form_fence(f, forms[f].broadcast)), warm ? " warm" : " cold"
+    );
+    tb_item first;
+    tb_item check;
+
+    prepare(f, warm, name);
+    first = send(1, request(space, page[f] + 64'h80, ACC_LOAD), {name, " first"});
+    drain(name);
+    leaf_read = first_read(leaf, first.accept_cycle);
+    if (leaf_read >= 0) leaf_read -= first.accept_cycle;
+    answer = first.valid_cycle - first.accept_cycle;
+    if (leaf_read < 0) tb_log::error($sformatf("test setup: %s read no leaf at %h", name, leaf));
+
+    // the fill check is looked up in the l2 about 8 cycles after its handshake
+    clear_reads();
+    check = send_at(
+        4,
+        request(
+            space, page[f] + 64'hc0, ACC_LOAD
+        ),
+        {
+          name, " fill check"
+        },
+        first.valid_cycle + longint'(FILL_TAIL) - 8
+    );
+    drain(name);
+    if (env.read_addr.size() != 0)
+      tb_log::error($sformatf(
+                    "test setup: %s: the page was not in the l2 for a lookup handshaken %0d cycles after the answer (%0d reads), so the sweep ends before the fill",
+                    name,
+                    check.accept_cycle - first.valid_cycle,
+                    env.read_addr.size()
+                    ));
+  endtask
+
+  // the form itself clears the page, and a context form leaves its epoch unused
+  task prepare(int f, bit warm, string name);
+    env.wait_cycles(SETTLE);
+    void'(send(0, form_fence(f, 1'b0), {name, " clean-up"}));
+    drain({name, " clean-up"});
+    if (warm) begin
+      void'(send(0, request(space_of(f), neighbour[f], ACC_LOAD), {name, " warm neighbour"}));
+      drain({name, " warm-up"});
+      env.wait_cycles(SETTLE);
+    end
+    clear_reads();
+  endtask
+
+  task pass(int f, bit warm, int offset);
+    int space = space_of(f);
+    longint unsigned leaf = changed_leaf(f);
+    core_req_t fence_req = form_fence(f, forms[f].broadcast);
+    string name = $sformatf(
+        "%s%s offset %0d", fence_name(fence_req), warm ? " warm" : " cold", offset
+    );
+    tb_item first;
+    tb_item fence_item;
+    tb_item next;
+    longint start;
+    int version;
+    bit old_read;
+    bit refreshed;
+
+    prepare(f, warm, name);
+    start = env.cycle + 4;
+    first = send_at(1, request(space, page[f] + 64'h80, ACC_LOAD), {name, " first"}, start);
+    fence_item = send_at(3, fence_req, name, start + longint'(offset));
+
+    // the change lands after the walker read the leaf, or two cycles before the fence if that is earlier
+    old_read = 1'b0;
+    version = -1;
+    while (version < 0 && !env.hung) begin
+      @(posedge env.vif.clk);
+      if (first_read(leaf, start) >= 0) old_read = 1'b1;
+      if (old_read || env.cycle + 2 >= start + longint'(offset)) version = flip(leaf, PTE_WRITE);
+    end
+    drain(name);
+    if (fence_item.accept_cycle < 0) return;
+
+    refreshed = first_read(leaf, fence_item.accept_cycle + 2) >= 0;
+    if (old_read && !refreshed) raced++;
+    clear_reads();
+    next = send(1, request(space, page[f] + 64'h100, ACC_LOAD), {name, " next"});
+    drain({name, " next"});
+    if (!refreshed) require_walk(next, leaf, name);
+    if (is_old(next, version))
+      tb_log::error($sformatf("%s: the access after the fence saw the old tables", name));
+    passes++;
+  endtask
+
+  virtual task body();
+    quiet_memory(3);
+    env.log_reads = 1'b1;
+    foreach (forms[f])
+      for (int w = 0; w < 2 && !env.hung && (group < 0 || f / GROUP == group); w++) begin
+        bit warm = w[0];
+        longint leaf_read;
+        longint answer;
+
+        // the first timing pass settles the walk caches that other forms left behind
+        timing(f, warm, leaf_read, answer);
+        timing(f, warm, leaf_read, answer);
+        tb_log::info($sformatf(
+                     "%s%s: leaf read %0d and answer %0d cycles after the request",
+                     fence_name(
+                         form_fence(f, forms[f].broadcast)
+                     ),
+                     warm ? " warm" : " cold",
+                     leaf_read,
+                     answer
+                     ));
+        if (leaf_read < 0) continue;
+        for (
+            longint offset = leaf_read - longint'(LEAD);
+            offset <= answer + longint'(FILL_TAIL) && !env.hung;
+            offset++
+        )
+        pass(f, warm, int'(offset));
+      end
+    tb_log::measure("fence_fill_race_passes", $sformatf("%0d", passes));
+    tb_log::measure("fence_fill_race_old_leaf_read_before_fence", $sformatf("%0d", raced));
+  endtask
+endclass
+
+// fences with x0 operands on all eight cores in the same cycle, each core on its own vm and host
+class tb_fence_x0_all_cores_test extends tb_fence_base;
+  localparam int FORMS = 14;
+  localparam int LOOKUPS = 4;
+
+  int vs[NUM_CORES];
+  int g[NUM_CORES];
+  int host[NUM_CORES];
+  longint unsigned va[NUM_CORES];
+  longint unsigned host_va[NUM_CORES];
+  int late;
+  int measured;
+  int worst;
+
+  function new(tb_env test_env);
+    super.new(test_env);
+    late = 0;
+    measured = 0;
+    worst = 0;
+  endfunction
+
+  virtual function void build();
+    foreach (vs[c]) begin
+      vs[c] = guest_space(8 + c % 2, 8 + c / 4, PAGE_4K, g[c]);
+      host[c] = host_space(8 + c % 2);
+      va[c] = dkt_dpi_map_random(vs[c], PAGE_4K, VS_RWX);
+      host_va[c] = dkt_dpi_map_random(host[c], PAGE_4K, VS_RWX);
+      check_address(va[c], "a guest page");
+      check_address(host_va[c], "a host page");
+      if (va[c] != NO_ADDRESS) void'(dkt_dpi_cover(vs[c], va[c], PAGE_4K, G_RWX));
+    end
+  endfunction
+
+  function core_req_t form_fence(int c, int form);
+    longint unsigned gpa = final_gpa(vs[c], va[c]) >> 2;
+    case (form)
+      0: return fence(vs[c], OP_HFENCE_GVMA, 1, 0, 1);
+      1: return fence(vs[c], OP_HFENCE_GVMA, 1, 0, 0);
+      2: return fence(vs[c], OP_HFENCE_GVMA, 0, gpa, 1);
+      3: return fence(vs[c], OP_HFENCE_VVMA, 1, 0, 1);
+      4: return fence(vs[c], OP_HFENCE_VVMA, 1, 0, 0);
+      5: return fence(vs[c], OP_HFENCE_VVMA, 0, va[c], 1);
+      6: return fence(vs[c], OP_SFENCE_VMA, 1, 0, 1);
+      7: return fence(vs[c], OP_SFENCE_VMA, 1, 0, 0);
+      8: return fence(host[c], OP_SFENCE_VMA, 1, 0, 1);
+      9: return fence(host[c], OP_SFENCE_VMA, 1, 0, 0);
+      10: return fence(host[c], OP_SFENCE_VMA, 0, host_va[c], 1);
+      11: return fence(vs[c], OP_SFENCE_VMA, 0, va[c], 1);
+      12: return fence(vs[c], OP_HFENCE_GVMA, 1, 0, 1, 1);
+      default: return fence(host[c], OP_SFENCE_VMA, 1, 0, 1, 1);
+    endcase
+  endfunction
+
+  task round(string label, int forms[NUM_CORES]);
+    tb_item fence_item[NUM_CORES];
+    tb_item lookups[NUM_CORES][$];
+    int version[NUM_CORES];
+    longint start;
+
+    foreach (vs[c]) begin
+      void'(send(c, request(vs[c], va[c], ACC_LOAD), "warm guest"));
+      void'(send(c, request(host[c], host_va[c], ACC_LOAD), "warm host"));
+    end
+    drain({label, " warm-up"});
+
+    start = env.cycle + 4;
+    foreach (vs[c]) begin
+      core_req_t req = form_fence(c, forms[c]);
+      bit guest = req.virt;
+      longint unsigned page = guest ? va[c] : host_va[c];
+      longint unsigned leaf = req.op == OP_HFENCE_GVMA ? g_leaf_addr(
+          vs[c], g[c], va[c]
+      ) : leaf_addr(
+          guest ? vs[c] : host[c], page
+      );
+      version[c] = flip(leaf, PTE_WRITE);
+      fence_item[c] = send_at(c, req, fence_name(req), start);
+      for (int i = 0; i < LOOKUPS; i++)
+      lookups[c].push_back(send_at(
+                           c,
+                           request(
+                               guest ? vs[c] : host[c], page + 64'h8 * i, ACC_LOAD
+                           ),
+                           $sformatf(
+                               "%s lookup %0d", fence_name(req), i
+                           ),
+                           start
+                           ));
+    end
+    drain(label);
+
+    foreach (vs[c]) begin
+      int last_old;
+      bit seen_t1;
+      bit seen_t2;
+      int figure = take_effect(fence_item[c], lookups[c], version[c], last_old, seen_t1, seen_t2);
+      if (seen_t2) measured++;
+      if (context_form(fence_item[c].req) && figure > worst) worst = figure;
+      if (context_form(fence_item[c].req) && figure > 2) begin
+        late++;
+        tb_log::error($sformatf(
+                      "%s: core %0d %s took effect %0d cycles after its handshake, at most 2 allowed",
+                      label,
+                      c,
+                      fence_item[c].name,
+                      figure
+                      ));
+      end
+      foreach (lookups[c][i])
+      if (is_old(
+              lookups[c][i], version[c]
+          ) && lookups[c][i].accept_cycle > fence_item[c].answer_cycle)
+        tb_log::error($sformatf(
+                      "%s: core %0d lookup accepted after its %s was answered saw old tables",
+                      label,
+                      c,
+                      fence_item[c].name
+                      ));
+    end
+  endtask
+
+  virtual task body();
+    quiet_memory(2);
+    env.log_reads = 1'b0;
+
+    // every core the same form, then every core a different one
+    for (int form = 0; form < FORMS && !env.hung; form++) begin
+      int forms[NUM_CORES];
+      foreach (forms[c]) forms[c] = form;
+      round($sformatf("all cores form %0d", form), forms);
+    end
+    for (int shift = 0; shift < FORMS && !env.hung; shift++) begin
+      int forms[NUM_CORES];
+      foreach (forms[c]) forms[c] = (shift + c) % FORMS;
+      round($sformatf("mixed forms from %0d", shift), forms);
+    end
+    tb_log::measure("fence_x0_all_cores_take_effect_max", $sformatf("%0d", worst));
+    tb_log::measure("fence_x0_all_cores_late", $sformatf("%0d", late));
+    tb_log::measure("fence_x0_all_cores_measured", $sformatf("%0d", measured));
+    if (measured < FORMS * NUM_CORES)
+      tb_log::error($sformatf("only %0d fences had a lookup at t+2", measured));
+  endtask
+endclass
+
+// reset while fences are in flight, then a fence and a translation offered in the first cycle after
+class tb_fence_reset_test extends tb_fence_base;
+  localparam int ROUNDS = 24;
+  localparam int FORMS = 8;
+
+  int vs[NUM_CORES];
+  int g[NUM_CORES];
+  longint unsigned va[NUM_CORES];
+  longint unsigned cold[NUM_CORES][ROUNDS];
+  longint unsigned changed[NUM_CORES];
+
+  function new(tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function void build();
+    foreach (vs[c]) begin
+      vs[c] = guest_space(9, 8 + c % 2, PAGE_4K, g[c]);
+      va[c] = dkt_dpi_map_random(vs[c], PAGE_4K, VS_RWX);
+      check_address(va[c], "a core page");
+      if (va[c] != NO_ADDRESS) void'(dkt_dpi_cover(vs[c], va[c], PAGE_4K, G_RWX));
+      foreach (cold[c][r]) begin
+        cold[c][r] = dkt_dpi_map_random(vs[c], PAGE_4K, VS_RWX);
+        check_address(cold[c][r], "a cold page");
+        if (cold[c][r] != NO_ADDRESS) void'(dkt_dpi_cover(vs[c], cold[c][r], PAGE_4K, G_RWX));
+      end
+    end
+  endfunction
+
+  function core_req_t form_fence(int c, int form, bit allow_broadcast);
+    longint unsigned gpa = final_gpa(vs[c], va[c]) >> 2;
+    bit broadcast = allow_broadcast && form % 3 == 0;
+    case (form % FORMS)
+      0: return fence(vs[c], OP_HFENCE_GVMA, 1, 0, 1, broadcast);
+      1: return fence(vs[c], OP_HFENCE_GVMA, 1, 0, 0, broadcast);
+      2: return fence(vs[c], OP_HFENCE_GVMA, 0, gpa, 0, broadcast);
+      3: return fence(vs[c], OP_HFENCE_VVMA, 1, 0, 1, broadcast);
+      4: return fence(vs[c], OP_HFENCE_VVMA, 1, 0, 0, broadcast);
+      5: return fence(vs[c], OP_HFENCE_VVMA, 0, va[c], 1, broadcast);
+      6: return fence(vs[c], OP_HFENCE_VVMA, 0, va[c], 0, broadcast);
+      default: return fence(vs[c], OP_SFENCE_VMA, 1, 0, 1, broadcast);
+    endcase
+  endfunction
+
+  function longint unsigned covered_leaf(int c, core_req_t req);
+    if (req.op == OP_HFENCE_GVMA) return g_leaf_addr(vs[c], g[c], va[c]);
+    return leaf_addr(vs[c], va[c]);
+  endfunction
+
+  task round(int r);
+    tb_item fences[NUM_CORES];
+    tb_item after[NUM_CORES][2];
+    int delay = r % 12;
+    int taken = 0;
+    longint reset_cycle;
+    string name = $sformatf("round %0d", r);
+
+    foreach (vs[c]) void'(send(c, request(vs[c], va[c], ACC_LOAD), "warm"));
+    drain({name, " warm-up"});
+
+    // cold walks first, then fences of every core with the change each covers and lookups behind them
+    foreach (vs[c]) void'(send(c, request(vs[c], cold[c][r] + 64'h20, ACC_LOAD), "cold walk"));
+    while (env.axi.outstanding < NUM_CORES / 2 && !env.hung) @(posedge env.vif.clk);
+    foreach (vs[c]) begin
+      core_req_t req = form_fence(c, r + c, 1'b1);
+      changed[c] = covered_leaf(c, req);
+      void'(flip(changed[c], PTE_WRITE));
+      fences[c] = send(c, req, {name, " ", fence_name(req)});
+      for (int i = 0; i < 3; i++)
+      void'(send(c, request(vs[c], va[c] + 64'h8 * i, ACC_LOAD), "lookup"));
+    end
+
+    // reset asserted inside cycle t+1+delay, where t is the first fence handshake
+    wait_accepted(fences[0]);
+    repeat (delay) @(posedge env.vif.clk);
+    repeat (rng.range(2, 7)) #1;
+    env.vif.rst_n = 1'b0;
+    env.reset_count++;
+    reset_cycle = env.cycle;
+    tb_log::info($sformatf(
+                 "%s: reset in cycle t+%0d of the first fence, %0d reads outstanding",
+                 name,
+                 reset_cycle - fences[0].accept_cycle,
+                 env.axi.outstanding
+                 ));
+
+    // requests not yet offered are withdrawn, every core offers new ones from the first cycle after reset
+    foreach (env.cores[c]) begin
+      core_req_t req = form_fence(c, r + c + 1, 1'b1);
+      core_req_t translation = request(vs[c], va[c] + 64'h40, ACC_LOAD);
+      env.cores[c].queue.delete();
+      env.cores[c].current = null;
+      if (c % 2 == 0) begin
+        after[c][0] = send(c, req, {name, " fence after reset"});
+        after[c][1] = send(c, translation, {name, " translation after reset"});
+      end else begin
+        after[c][0] = send(c, translation, {name, " translation after reset"});
+        after[c][1] = send(c, req, {name, " fence after reset"});
+      end
+    end
+    env.set_rates(100, 100);
+    repeat (rng.range(1, 3)) @(posedge env.vif.clk);
+    env.release_reset();
+    #(SAMPLE_DELAY);
+    foreach (after[c]) if (after[c][0].accept_cycle >= 0) taken++;
+    if (taken != 0)
+      tb_log::error($sformatf(
+                    "%s: %0d cores had a request taken in the first cycle after reset, where ready stays low",
+                    name,
+                    taken
+                    ));
+    drain({name, " after reset"});
+
+    // every array is empty after reset, so each translation reads its leaf and sees the new tables
+    foreach (after[c])
+      for (int i = 0; i < 2; i++)
+        if (!after[c][i].answered)
+          tb_log::error($sformatf("%s: core %0d %s not answered", name, c, after[c][i].name));
+        else if (after[c][i].req.op == OP_TRANSLATE) begin
+          require_walk(after[c][i], changed[c], $sformatf("%s core %0d", name, c));
+          if (after[c][i].seen_version != dkt_dpi_version())
+            tb_log::error($sformatf(
+                          "%s: core %0d translation after reset saw table version %0d, current %0d",
+                          name,
+                          c,
+                          after[c][i].seen_version,
+                          dkt_dpi_version()
+                          ));
+        end
+  endtask
+
+  virtual task body();
+    quiet_memory(10);
+    env.log_reads = 1'b1;
+    for (int r = 0; r < ROUNDS && !env.hung; r++) begin
+      clear_reads();
+      round(r);
+    end
+    tb_log::measure("fence_reset_rounds", $sformatf("%0d", env.reset_count - 1));
   endtask
 endclass

@@ -262,6 +262,18 @@ package tb_pkg;
         tb_fence_random_test test = new(env);
         return test;
       end
+      "fence_fill_race": begin
+        tb_fence_fill_race_test test = new(env);
+        return test;
+      end
+      "fence_x0_all_cores": begin
+        tb_fence_x0_all_cores_test test = new(env);
+        return test;
+      end
+      "fence_reset": begin
+        tb_fence_reset_test test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction
