@@ -91,6 +91,7 @@ figures on `MEASURE` lines.
 | Reads of cold walks of eight other modes and leaf sizes | the model's count | equal in every case | `walk_reads` |
 | Context fence take-effect, every form, from its handshake | at most 2 cycles | 2 | `fence_take_effect` |
 | Eight cores fencing in one cycle, each from its own handshake | at most 2 cycles | 2 | `fence_all_cores` |
+| Eight cores fencing in one cycle with x0 forms (hfence.gvma, hfence.vvma, sfence.vma with V set and clear, broadcast), each from its own handshake | at most 2 cycles | 2 | `fence_x0_all_cores` |
 | 512 hfence.gvma gpa on one VMID with fills between, and another VMID's fences meanwhile | at most 2 cycles | 2 and 2 | `fence_burst` |
 | Worst lookup latency under an address fence every cycle on the same banks | within the response bound (9,472) | 5,657 | `fence_stream` |
 | Epoch wraps under lookup traffic on every core, with every response and fence in its bound | no hang | 4 VS wraps (and 1 G wrap on seed 2) in about 1,030 fences | `epoch_wrap` |
