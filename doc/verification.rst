@@ -174,15 +174,19 @@ that started before the fence is found whether or not the tables changed.
        requests on two seeds and 100,000 on a third.
    * - fence_fill_race
      - Sixteen fence forms (every hfence.gvma and hfence.vvma operand form,
-       sfence.vma with V set and clear in four forms each, and two broadcast
-       forms), each handshaken in every cycle from 2 cycles before the walk
+       sfence.vma in two forms with V set and four with V clear, and two
+       broadcast forms), each handshaken in every cycle from 2 cycles before the walk
        reads the changed leaf to 32 cycles after the walk is answered, which
        covers the last reads, the answer and the fills. hfence.gvma changes
        the G leaf, every other form the VS or host leaf. The leaf changes
        once the walker has read it, or just before the fence when the fence
        comes first. Each pass starts with the form itself, so a context form
        leaves the walk's own fill as the only one carrying the current epoch,
-       and every form is swept once more with a neighbour page walked first.
+       and every form is swept once more with a neighbour page looked up
+       first. For the context forms that neighbour walks, which sets the used
+       bit and warms the walk caches, so the second sweep reads only the
+       leaves. The address forms leave the neighbour in the L2, so its lookup
+       does not walk and their second sweep repeats the cold walk.
        An unfenced pass must find the page in the L2 for a lookup
        handshaken 24 cycles after the answer. The next access on the walking
        core must read the changed leaf, unless a walk read it two or more
