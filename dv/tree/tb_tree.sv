@@ -190,10 +190,10 @@ module tb_tree;
     string name;
     longint unsigned seed;
 
-    duts[0]  = dut_if[0];
-    duts[1]  = dut_if[1];
-    duts[2]  = dut_if[2];
-    duts[3]  = dut_if[3];
+    duts[0] = dut_if[0];
+    duts[1] = dut_if[1];
+    duts[2] = dut_if[2];
+    duts[3] = dut_if[3];
     links[0] = link_if[0];
     links[1] = link_if[1];
     links[2] = link_if[2];
@@ -213,6 +213,10 @@ module tb_tree;
       duts[i].axi_r_valid = 1'b0;
       duts[i].axi_r = '0;
     end
+
+    // Every error line is shown, because a known issue is matched against all of them. A run
+    // past the limit prints a line that no known issue lists, so it fails.
+    tb_log::shown_limit = 10000;
 
     if (!$value$plusargs("test=%s", name)) name = "tree_smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

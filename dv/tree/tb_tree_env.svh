@@ -17,6 +17,45 @@ class tb_tree_fence;
 
 endclass
 
+// a fence as it takes effect in one instance, in the fields of a flit
+class tb_fence_event;
+  longint cycle;
+  sdn_flit_t flit;
+
+  function new(longint when, sdn_flit_t fields);
+    cycle = when;
+    flit  = fields;
+  endfunction
+endclass
+
+function automatic sdn_flit_t fence_fields(core_req_t req);
+  sdn_flit_t flit = '0;
+  flit.msg = SDN_MSG_REQUEST;
+  flit.op = req.op;
+  flit.virt = req.virt;
+  flit.rs1_x0 = req.rs1_x0;
+  flit.rs2_x0 = req.rs2_x0;
+  flit.vmid = req.hgatp.id[VMID_W-1:0];
+  flit.rs2 = req.rs2;
+  flit.page = fence_page(req);
+  return flit;
+endfunction
+
+// Address forms and the global bit are not compared, so the count of fences that cover a
+// translation is never smaller than the true count.
+function automatic bit fence_covers(sdn_flit_t fence, core_req_t req);
+  logic [VMID_W-1:0] vmid = req.hgatp.id[VMID_W-1:0];
+  bit asid_match = fence.rs2_x0 || fence.rs2 == req.satp.id;
+  if (req.op != OP_TRANSLATE) return 1'b0;
+  if (!req.virt) return fence.op == OP_SFENCE_VMA && !fence.virt && asid_match;
+  case (fence.op)
+    OP_HFENCE_GVMA: return fence.rs2_x0 || fence.rs2[VMID_W-1:0] == vmid;
+    OP_HFENCE_VVMA: return fence.vmid == vmid && asid_match;
+    OP_SFENCE_VMA: return fence.virt && fence.vmid == vmid && asid_match;
+    default: return 1'b0;
+  endcase
+endfunction
+
 class tb_tree_env;
   tb_env envs[NUM_INSTANCES];
   virtual tb_link_if links[NUM_LINKS];
@@ -27,6 +66,13 @@ class tb_tree_env;
   tb_tree_fence fences[$];
   tb_tree_fence finished[$];
   longint reset_count;
+  tb_fence_event effects[NUM_INSTANCES][$];
+  longint late_count[NUM_INSTANCES];
+  tb_item late_items[NUM_INSTANCES][$];
+  tb_item slow_items[NUM_INSTANCES][$];
+  bit trace_links;
+  bit trace_fences;
+  int trace_reads;
 
   function new(virtual tb_dut_if duts[NUM_INSTANCES], virtual tb_link_if link_ifs[NUM_LINKS],
                longint unsigned seed);
@@ -45,6 +91,15 @@ class tb_tree_env;
     protocol = new();
     cycle = 0;
     reset_count = 0;
+    foreach (late_count[i]) late_count[i] = 0;
+
+    // the tree checks the response bound itself, with the growth for covering fences
+    foreach (envs[i]) envs[i].bound_checks = 1'b0;
+
+    // +trace_reads takes a mask of instances
+    trace_links  = $test$plusargs("trace_links");
+    trace_fences = $test$plusargs("trace_fences");
+    if (!$value$plusargs("trace_reads=%d", trace_reads)) trace_reads = 0;
   endfunction
 
   task run();
@@ -73,12 +128,14 @@ class tb_tree_env;
       foreach (envs[i]) envs[i].sample();
       return;
     end
+    foreach (envs[i]) foreach (envs[i].cores[c]) note_handshake(i, c);
     foreach (envs[i]) foreach (envs[i].cores[c]) envs[i].sample_accept(c);
     foreach (envs[i]) foreach (envs[i].cores[c]) fence_first[i][c] = envs[i].fence_response(c);
     foreach (envs[i]) foreach (envs[i].cores[c]) if (fence_first[i][c]) envs[i].sample_response(c);
     foreach (envs[i]) foreach (envs[i].cores[c]) if (!fence_first[i][c]) envs[i].sample_response(c);
     foreach (envs[i]) begin
       tb_env instance_env = envs[i];
+      if (trace_reads[i]) trace_memory(i);
       instance_env.axi.sample(cycle, instance_env.vif.axi_ar_valid, instance_env.vif.axi_ar,
                               instance_env.vif.axi_r_ready);
       if (!instance_env.idle() && cycle - instance_env.last_progress > instance_env.hang_cycles &&
@@ -91,7 +148,116 @@ class tb_tree_env;
                       ));
         instance_env.report_outstanding();
       end
-      if (instance_env.bound_checks && cycle % 64 == 0) instance_env.check_bounds();
+      if (cycle % 64 == 0) check_bounds(i);
+    end
+  endfunction
+
+  function void note_handshake(int node, int core);
+    tb_item item = envs[node].cores[core].current;
+    tb_fence_event effect;
+    if (item == null || !envs[node].vif.core_req_ready[core] || item.req.op == OP_TRANSLATE) return;
+    effect = new(cycle, fence_fields(item.req));
+    effects[node].push_back(effect);
+    if (trace_fences)
+      tb_log::info($sformatf(
+                   "cycle %0d instance %0d core %0d fence handshake id %0d %s: %s",
+                   cycle,
+                   node,
+                   core,
+                   item.req.id,
+                   item.name,
+                   describe_request(
+                       item.req
+                   )
+                   ));
+  endfunction
+
+  function void trace_memory(int node);
+    tb_env instance_env = envs[node];
+    if (instance_env.vif.axi_ar_valid && instance_env.axi.ar_ready)
+      tb_log::info($sformatf(
+                   "cycle %0d instance %0d read id %0d addr %h",
+                   cycle,
+                   node,
+                   instance_env.vif.axi_ar.id,
+                   instance_env.vif.axi_ar.addr
+                   ));
+    if (instance_env.vif.axi_r_valid && instance_env.vif.axi_r_ready)
+      tb_log::info($sformatf(
+                   "cycle %0d instance %0d data id %0d resp %0d",
+                   cycle,
+                   node,
+                   instance_env.vif.axi_r.id,
+                   instance_env.vif.axi_r.resp
+                   ));
+  endfunction
+
+  // fences that took effect in the instance from first to last and cover the request
+  function int covering_fences(int node, core_req_t req, longint first, longint last);
+    int count = 0;
+    foreach (effects[node][e])
+    if (effects[node][e].cycle >= first && effects[node][e].cycle <= last && fence_covers(
+            effects[node][e].flit, req
+        ))
+      count++;
+    return count;
+  endfunction
+
+  function longint last_covering(int node, core_req_t req, longint first, longint last);
+    longint found = -1;
+    foreach (effects[node][e])
+    if (effects[node][e].cycle >= first && effects[node][e].cycle <= last && fence_covers(
+            effects[node][e].flit, req
+        ))
+      found = effects[node][e].cycle;
+    return found;
+  endfunction
+
+  // the bound of the interface, one walk longer for every covering fence while it is in flight
+  function longint grown_bound(int node, tb_item item);
+    longint walk = 24 * (longint'(envs[node].axi.response_bound()) + 8);
+    if (item.req.op != OP_TRANSLATE) return envs[node].response_bound();
+    return envs[node].response_bound() + walk * longint'(covering_fences(
+        node, item.req, item.accept_cycle, cycle
+    ));
+  endfunction
+
+  function bit slow_listed(int node, tb_item item);
+    foreach (slow_items[node][k]) if (slow_items[node][k] == item) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void check_bounds(int node);
+    tb_env instance_env = envs[node];
+    foreach (instance_env.cores[c])
+    foreach (instance_env.cores[c].outstanding[id]) begin
+      tb_item item = instance_env.cores[c].outstanding[id];
+      longint waited;
+      longint bound;
+      if (item == null || item.late_reported) continue;
+      waited = cycle - item.accept_cycle - (instance_env.stall_cycles - item.stall_mark);
+      if (waited <= instance_env.response_bound()) continue;
+      if (!slow_listed(node, item)) slow_items[node].push_back(item);
+      bound = grown_bound(node, item);
+      if (waited <= bound) continue;
+      item.late_reported = 1'b1;
+      late_count[node]++;
+      late_items[node].push_back(item);
+      tb_log::error($sformatf(
+                    "instance %0d core %0d %s id %0d: no response %0d cycles after acceptance in cycle %0d, %0d covering fences since: %s",
+                    node,
+                    c,
+                    item.name,
+                    item.req.id,
+                    bound,
+                    item.accept_cycle,
+                    covering_fences(
+                        node, item.req, item.accept_cycle, cycle
+                    ),
+                    describe_request(
+                        item.req
+                    )
+                    ));
     end
   endfunction
 
@@ -108,6 +274,14 @@ class tb_tree_env;
         fence.answered   = 1'b1;
         fence.completion = fence.item.valid_cycle - fence.item.accept_cycle;
         if (fence.broadcast) protocol.fence_answered(fence.origin, fence.item);
+        if (trace_fences)
+          tb_log::info($sformatf(
+                       "cycle %0d instance %0d fence answered, valid in cycle %0d: %s",
+                       cycle,
+                       fence.origin,
+                       fence.item.valid_cycle,
+                       fence.item.name
+                       ));
         finished.push_back(fence);
       end
       if (!fence.answered) open.push_back(fence);
@@ -133,9 +307,31 @@ class tb_tree_env;
                             links[l].down_credit_tx);
       monitors[l][1].sample(cycle, links[l].up_valid, links[l].up_flit, links[l].up_credit_rx,
                             links[l].up_credit_tx);
-      if (links[l].down_valid) protocol.flit(l, 1'b0, links[l].down_flit, cycle);
+      if (links[l].down_valid) begin
+        note_apply(l, links[l].down_flit);
+        protocol.flit(l, 1'b0, links[l].down_flit, cycle);
+      end
       if (links[l].up_valid) protocol.flit(l, 1'b1, links[l].up_flit, cycle);
+      if (trace_links && links[l].down_valid)
+        tb_log::info($sformatf(
+                     "cycle %0d link %0d down %s", cycle, l, describe_flit(links[l].down_flit)));
+      if (trace_links && links[l].up_valid)
+        tb_log::info($sformatf("cycle %0d link %0d up %s", cycle, l, describe_flit(links[l].up_flit)
+                     ));
     end
+  endfunction
+
+  // An apply takes effect in the child it reaches, and in the root when the root sends it on
+  // its first port. The origin counts its own apply without applying it again.
+  function void note_apply(int link, sdn_flit_t flit);
+    int child = LINK_CHILD[link];
+    int parent = LINK_PARENT[link];
+    tb_fence_event effect;
+    if (flit.msg != SDN_MSG_APPLY) return;
+    effect = new(cycle, flit);
+    if (int'(flit.origin) != child) effects[child].push_back(effect);
+    if (parent == ROOT_INSTANCE && LINK_PORT[link] == 0 && int'(flit.origin) != parent)
+      effects[parent].push_back(effect);
   endfunction
 
   // test interface
@@ -271,7 +467,30 @@ class tb_tree_env;
     foreach (envs[i]) begin
       tb_log::info($sformatf("instance %0d:", i));
       envs[i].sb.report();
-      tb_log::info($sformatf("%0d memory reads", envs[i].axi.reads));
+      tb_log::info($sformatf(
+                   "%0d memory reads, %0d requests past the bound without fences, %0d past the grown bound",
+                   envs[i].axi.reads,
+                   slow_items[i].size(),
+                   late_count[i]
+                   ));
+      foreach (slow_items[i][k]) begin
+        tb_item item = slow_items[i][k];
+        longint answer = item.valid_cycle < 0 ? cycle : item.valid_cycle;
+        tb_log::info($sformatf(
+                     "  %s core %0d %s accepted in cycle %0d, valid in cycle %0d, %0d covering fences in flight, the last in cycle %0d",
+                     item.late_reported ? "late:" : "slow:",
+                     item.core,
+                     item.name,
+                     item.accept_cycle,
+                     item.valid_cycle,
+                     covering_fences(
+                         i, item.req, item.accept_cycle, answer
+                     ),
+                     last_covering(
+                         i, item.req, item.accept_cycle, answer
+                     )
+                     ));
+      end
     end
     foreach (monitors[l]) begin
       tb_log::info(monitors[l][0].summary());

@@ -191,6 +191,8 @@ class tb_bcast;
   tb_item item;
   int order;
   bit answered;
+  longint first_cycle;
+  longint answer_cycle;
   longint request_cycle[NUM_LINKS];
   longint apply_cycle[NUM_LINKS];
   longint ack_cycle[NUM_LINKS];
@@ -203,6 +205,8 @@ class tb_bcast;
     item = fence;
     order = -1;
     answered = 1'b0;
+    first_cycle = -1;
+    answer_cycle = -1;
     foreach (request_cycle[l]) begin
       request_cycle[l] = -1;
       apply_cycle[l] = -1;
@@ -217,13 +221,19 @@ class tb_bcast;
 endclass
 
 // order rules across the links of the tree
+// A tag is free again once the origin may answer: below the root when the done reaches the origin,
+// at the root when both children have acked. The done of a root fence can still be on its way
+// down when the tag returns, so flits are matched to the oldest fence of their origin and tag that
+// is waiting for that flit on that link, never by origin and tag alone.
 class tb_tree_protocol;
-  tb_bcast outstanding[int];
+  tb_bcast fences[$];
   tb_bcast root_order[$];
   tb_bcast applies[NUM_LINKS][$];
   int acked[NUM_LINKS];
   int last_done[NUM_LINKS];
   bit hold_level[NUM_LINKS][2];
+  longint hold_cycle[NUM_LINKS][2][$];
+  bit hold_value[NUM_LINKS][2][$];
   longint holds_raised;
   tb_item issued[NUM_INSTANCES][$];
   longint answered_count;
@@ -234,25 +244,55 @@ class tb_tree_protocol;
     reset();
   endfunction
 
+  // every fence, tag and hold is dropped by a reset of the tree
   function void reset();
-    outstanding.delete();
+    fences.delete();
     root_order.delete();
     foreach (applies[l]) begin
       applies[l].delete();
       acked[l] = 0;
       last_done[l] = -1;
-      hold_level[l][0] = 1'b0;
-      hold_level[l][1] = 1'b0;
+      for (int d = 0; d < 2; d++) begin
+        hold_level[l][d] = 1'b0;
+        hold_cycle[l][d].delete();
+        hold_value[l][d].delete();
+      end
     end
     foreach (issued[i]) issued[i].delete();
   endfunction
 
-  function int key(sdn_flit_t flit);
-    return int'(flit.origin) * 16 + int'(flit.tag);
+  function bit same_tag(tb_bcast fence, sdn_flit_t flit);
+    return fence.origin == int'(flit.origin) && fence.tag == int'(flit.tag);
   endfunction
 
   function void fence_accepted(int node, tb_item item);
     issued[node].push_back(item);
+  endfunction
+
+  // the tag must be free at the origin before a new fence takes it
+  function void check_tag_free(int link, sdn_flit_t flit, longint cycle);
+    int origin = int'(flit.origin);
+    int above = link_above(origin);
+    foreach (fences[f]) begin
+      bit busy = 1'b0;
+      if (!same_tag(fences[f], flit)) continue;
+      if (above >= 0)
+        busy = fences[f].done_cycle[above] < 0 || fences[f].done_cycle[above] >= cycle;
+      else
+        foreach (LINK_PARENT[l])
+        if (LINK_PARENT[l] == origin && (fences[f].ack_cycle[l] < 0 || fences[f].ack_cycle[l] >= cycle))
+          busy = 1'b1;
+      if (busy)
+        tb_log::error($sformatf(
+                      "link %0d cycle %0d: tag %0d of origin %0d reused while %s is outstanding (first sent in cycle %0d)",
+                      link,
+                      cycle,
+                      flit.tag,
+                      origin,
+                      fences[f].name(),
+                      fences[f].first_cycle
+                      ));
+    end
   endfunction
 
   // the fence of the origin's core that this first flit carries
@@ -264,18 +304,13 @@ class tb_tree_protocol;
                     "link %0d: origin %0d is no instance: %s", link, origin, describe_flit(flit)));
       return null;
     end
-    if (outstanding.exists(key(flit)) && !outstanding[key(flit)].answered)
-      tb_log::error($sformatf(
-                    "link %0d: tag %0d of origin %0d reused while its fence is outstanding",
-                    link,
-                    flit.tag,
-                    origin
-                    ));
+    check_tag_free(link, flit, cycle);
     foreach (issued[origin][i]) begin
       if (flit_carries(flit, issued[origin][i].req)) begin
         fence = new(flit, issued[origin][i]);
+        fence.first_cycle = cycle;
         issued[origin].delete(i);
-        outstanding[key(flit)] = fence;
+        fences.push_back(fence);
         return fence;
       end
     end
@@ -291,14 +326,16 @@ class tb_tree_protocol;
     return null;
   endfunction
 
-  function tb_bcast find(int link, sdn_flit_t flit, longint cycle);
-    if (!outstanding.exists(key(flit))) begin
-      tb_log::error(
-          $sformatf(
-          "link %0d cycle %0d: %s for no outstanding fence", link, cycle, describe_flit(flit)));
-      return null;
-    end
-    return outstanding[key(flit)];
+  function void no_fence(int link, sdn_flit_t flit, longint cycle, string waiting);
+    tb_log::error($sformatf(
+                  "link %0d cycle %0d: %s while no fence of that origin and tag %s",
+                  link,
+                  cycle,
+                  describe_flit(
+                      flit
+                  ),
+                  waiting
+                  ));
   endfunction
 
   function void flit(int link, bit upward, sdn_flit_t flit, longint cycle);
@@ -330,6 +367,8 @@ class tb_tree_protocol;
                       flit.hold
                       ));
       hold_level[link][upward] = flit.hold;
+      hold_cycle[link][upward].push_back(cycle);
+      hold_value[link][upward].push_back(flit.hold);
       if (flit.hold) holds_raised++;
       return;
     end
@@ -360,9 +399,18 @@ class tb_tree_protocol;
           fence = open_fence(link, flit, cycle);
         end else begin
           int below = link_toward(child, int'(flit.origin));
-          fence = find(link, flit, cycle);
-          if (fence != null && (below < 0 || fence.request_cycle[below] < 0 ||
-                                fence.request_cycle[below] >= cycle))
+          fence = null;
+          foreach (fences[f])
+          if (fence == null && same_tag(
+                  fences[f], flit
+              ) && below >= 0 && fences[f].request_cycle[below] >= 0 &&
+                  fences[f].request_cycle[link] < 0)
+            fence = fences[f];
+          if (fence == null) begin
+            no_fence(link, flit, cycle, "arrived at the sender to be forwarded");
+            return;
+          end
+          if (fence.request_cycle[below] >= cycle)
             tb_log::error(
                 $sformatf(
                 "link %0d cycle %0d: %s forwarded before it arrived", link, cycle, fence.name()));
@@ -379,35 +427,28 @@ class tb_tree_protocol;
                             fence.flit
                         )
                         ));
-        if (fence.request_cycle[link] >= 0)
-          tb_log::error($sformatf("link %0d: %s requested twice", link, fence.name()));
         fence.request_cycle[link] = cycle;
       end
 
       SDN_MSG_APPLY: begin
         if (upward) return;
-        if (int'(flit.origin) == ROOT_INSTANCE && parent == ROOT_INSTANCE && !(outstanding.exists(
-                key(flit)
-            ) && !outstanding[key(
-                flit
-            )].answered))
-          fence = open_fence(link, flit, cycle);
-        else fence = find(link, flit, cycle);
-        if (fence == null) return;
-        if (!same_fence(fence.flit, flit))
-          tb_log::error($sformatf(
-                        "link %0d: apply differs from its request: %s, requested %s",
-                        link,
-                        describe_flit(
-                            flit
-                        ),
-                        describe_flit(
-                            fence.flit
-                        )
-                        ));
+        fence = null;
         if (parent == ROOT_INSTANCE) begin
-          int top = link_toward(ROOT_INSTANCE, fence.origin);
-          if (top >= 0 && (fence.request_cycle[top] < 0 || fence.request_cycle[top] >= cycle))
+          int top = link_toward(ROOT_INSTANCE, int'(flit.origin));
+          // a root fence has no request, its apply to the other child opens it
+          foreach (fences[f])
+          if (fence == null && same_tag(
+                  fences[f], flit
+              ) && fences[f].apply_cycle[link] < 0 &&
+                  (top >= 0 ? fences[f].request_cycle[top] >= 0 : fences[f].order >= 0))
+            fence = fences[f];
+          if (fence == null && top < 0) fence = open_fence(link, flit, cycle);
+          else if (fence == null) begin
+            no_fence(link, flit, cycle, "reached the root");
+            return;
+          end
+          if (fence == null) return;
+          if (top >= 0 && fence.request_cycle[top] >= cycle)
             tb_log::error($sformatf(
                           "link %0d cycle %0d: %s applied before its request reached the root",
                           link,
@@ -420,7 +461,16 @@ class tb_tree_protocol;
           end
         end else begin
           int above = link_above(parent);
-          if (fence.apply_cycle[above] < 0 || fence.apply_cycle[above] >= cycle)
+          foreach (fences[f])
+          if (fence == null && same_tag(
+                  fences[f], flit
+              ) && fences[f].apply_cycle[above] >= 0 && fences[f].apply_cycle[link] < 0)
+            fence = fences[f];
+          if (fence == null) begin
+            no_fence(link, flit, cycle, $sformatf("was applied at instance %0d", parent));
+            return;
+          end
+          if (fence.apply_cycle[above] >= cycle)
             tb_log::error($sformatf(
                           "link %0d cycle %0d: %s forwarded before it reached instance %0d",
                           link,
@@ -429,6 +479,17 @@ class tb_tree_protocol;
                           parent
                           ));
         end
+        if (!same_fence(fence.flit, flit))
+          tb_log::error($sformatf(
+                        "link %0d: apply differs from its request: %s, requested %s",
+                        link,
+                        describe_flit(
+                            flit
+                        ),
+                        describe_flit(
+                            fence.flit
+                        )
+                        ));
         if (fence.order != applies[link].size())
           tb_log::error($sformatf(
                         "link %0d: %s sent as apply %0d, the root ordered it %0d",
@@ -437,8 +498,6 @@ class tb_tree_protocol;
                         applies[link].size(),
                         fence.order
                         ));
-        if (fence.apply_cycle[link] >= 0)
-          tb_log::error($sformatf("link %0d: %s applied twice", link, fence.name()));
         foreach (LINK_PARENT[l])
         if (l != link && LINK_PARENT[l] == parent && fence.apply_cycle[l] >= 0 &&
             fence.apply_cycle[l] != cycle)
@@ -463,7 +522,7 @@ class tb_tree_protocol;
         fence = applies[link][acked[link]];
         acked[link]++;
         fence.ack_cycle[link] = cycle;
-        if (int'(flit.origin) != fence.origin || int'(flit.tag) != fence.tag)
+        if (!same_tag(fence, flit))
           tb_log::error($sformatf(
                         "link %0d cycle %0d: ack names origin %0d tag %0d, the oldest apply is %s",
                         link,
@@ -486,8 +545,16 @@ class tb_tree_protocol;
 
       SDN_MSG_DONE: begin
         if (upward) return;
-        fence = find(link, flit, cycle);
-        if (fence == null) return;
+        fence = null;
+        foreach (fences[f])
+        if (fence == null && same_tag(
+                fences[f], flit
+            ) && fences[f].apply_cycle[link] >= 0 && fences[f].done_cycle[link] < 0)
+          fence = fences[f];
+        if (fence == null) begin
+          no_fence(link, flit, cycle, "was applied on this link without its done");
+          return;
+        end
         if (parent == ROOT_INSTANCE) begin
           foreach (LINK_PARENT[l])
           if (LINK_PARENT[l] == ROOT_INSTANCE &&
@@ -510,8 +577,6 @@ class tb_tree_protocol;
                           parent
                           ));
         end
-        if (fence.done_cycle[link] >= 0)
-          tb_log::error($sformatf("link %0d: done for %s sent twice", link, fence.name()));
         if (fence.order <= last_done[link])
           tb_log::error($sformatf(
                         "link %0d cycle %0d: done for %s, ordered %0d, after the done of apply %0d",
@@ -534,8 +599,7 @@ class tb_tree_protocol;
     tb_bcast fence = null;
     int above = link_above(node);
     longint cycle = item.valid_cycle;
-    foreach (outstanding[k])
-    if (outstanding[k].item == item && !outstanding[k].answered) fence = outstanding[k];
+    foreach (fences[f]) if (fences[f].item == item && !fences[f].answered) fence = fences[f];
     if (fence == null) begin
       tb_log::error($sformatf(
                     "instance %0d core %0d %s: broadcast fence answered in cycle %0d, never seen on the links",
@@ -548,6 +612,7 @@ class tb_tree_protocol;
       return;
     end
     fence.answered = 1'b1;
+    fence.answer_cycle = cycle;
     answered_count++;
     foreach (LINK_CHILD[l])
     if (fence.apply_cycle[l] < 0 || fence.ack_cycle[l] < 0 || fence.ack_cycle[l] >= cycle)
@@ -576,13 +641,19 @@ class tb_tree_protocol;
                   issued[i][f].core,
                   issued[i][f].name
                   ));
-    foreach (outstanding[k])
-    if (!outstanding[k].answered)
-      tb_log::error($sformatf("%s still outstanding at the end", outstanding[k].name()));
-    foreach (outstanding[k])
-    foreach (outstanding[k].done_cycle[l])
-    if (outstanding[k].answered && outstanding[k].done_cycle[l] < 0)
-      tb_log::error($sformatf("link %0d: no done for %s", l, outstanding[k].name()));
+    foreach (fences[f]) begin
+      if (!fences[f].answered)
+        tb_log::error($sformatf("%s still outstanding at the end", fences[f].name()));
+      else
+        foreach (fences[f].done_cycle[l])
+        if (fences[f].done_cycle[l] < 0)
+          tb_log::error($sformatf(
+                        "link %0d: no done for %s answered in cycle %0d",
+                        l,
+                        fences[f].name(),
+                        fences[f].answer_cycle
+                        ));
+    end
     foreach (hold_level[l])
     if (hold_level[l][0] || hold_level[l][1])
       tb_log::error($sformatf("link %0d: hold still raised at the end", l));

@@ -189,6 +189,11 @@ endclass
 class tb_restart_limit_test extends tb_tree_test;
   localparam int LATENCY = 40;
   localparam int PERIOD = 30;
+  localparam int BYSTANDER_PERIOD = 50;
+  localparam int STREAM_EXTRA_WALKS = 4;
+
+  // two link hops with credits returned at once
+  localparam int HOLD_REACH = 16;
   int walk_space;
   longint unsigned walk_pages[$];
   int next_page;
@@ -212,28 +217,96 @@ class tb_restart_limit_test extends tb_tree_test;
     pages[walk_space] = walk_pages;
   endfunction
 
-  // a response bound grown by the walks the restart limit allows
-  function longint limit_bound(int extra_fences);
-    longint walk = 24 * (longint'(env.axi.response_bound()) + 8);
-    return env.response_bound() + (longint'(RESTART_LIMIT) + longint'(extra_fences)) * walk;
+  // the link direction on which the hold of the victim's instance leaves it
+  function void hold_link(int victim, output int link, output bit upward);
+    link   = link_above(victim);
+    upward = 1'b1;
+    if (link < 0) begin
+      link   = link_toward(victim, LINK_CHILD[0]);
+      upward = 1'b0;
+    end
   endfunction
 
-  // fencers issue a covering fence every PERIOD cycles until the miss is answered
+  // Every new fence of every core is held while the hold is raised. The hold takes effect in the
+  // victim's instance when it rises and reaches the others within HOLD_REACH cycles, and its fall
+  // leaves the victim within 4 cycles, so only handshakes well inside a raised span are errors.
+  function void check_held(string name, int link, bit upward, longint start,
+                           tb_tree_fence fences[$]);
+    longint rise = -1;
+    longint spans[$];
+    foreach (tree.protocol.hold_cycle[link][upward][h]) begin
+      longint when = tree.protocol.hold_cycle[link][upward][h];
+      if (when < start) continue;
+      if (tree.protocol.hold_value[link][upward][h]) rise = when;
+      else if (rise >= 0) begin
+        spans.push_back(rise);
+        spans.push_back(when);
+        rise = -1;
+      end
+    end
+    if (rise >= 0) begin
+      spans.push_back(rise);
+      spans.push_back(tree.cycle);
+    end
+    foreach (fences[f]) begin
+      longint taken = fences[f].item.accept_cycle;
+      for (int k = 0; k + 1 < spans.size(); k += 2)
+      if (taken >= spans[k] + longint'(HOLD_REACH) && taken <= spans[k+1] - 4)
+        tb_log::error($sformatf(
+                      "%s: instance %0d core %0d %s handshaken in cycle %0d while the restart hold was raised from cycle %0d to %0d",
+                      name,
+                      fences[f].origin,
+                      fences[f].item.core,
+                      fences[f].item.name,
+                      taken,
+                      spans[k],
+                      spans[k+1]
+                      ));
+    end
+  endfunction
+
+  function int rises_since(int link, bit upward, longint start);
+    int count = 0;
+    foreach (tree.protocol.hold_cycle[link][upward][h])
+    if (tree.protocol.hold_cycle[link][upward][h] >= start && tree.protocol.hold_value[link][upward][h])
+      count++;
+    return count;
+  endfunction
+
+  // Fencers issue a covering fence every PERIOD cycles until the miss is answered, and a core of
+  // a bystander instance fences another VM, which the hold must stop as well. The walk that
+  // raised the hold answers its requests once it ends, so the hold may rise only once.
   task stream(string name, int victim, core_req_t miss, int fencers[$], bit broadcast, int form,
-              bit address_form, int extra_fences);
+              bit address_form);
     tb_item item;
     longint start;
-    longint bound = limit_bound(extra_fences);
+    longint stop;
     int issued = 0;
     longint longest_hold = 0;
     tb_tree_fence open[$];
     longint offered[$];
+    int link;
+    bit upward;
+    int bystander = victim == 2 ? 1 : 2;
+    int other_space = guest_spaces[0];
 
-    longint holds_before = tree.protocol.holds_raised;
+    hold_link(victim, link, upward);
     item = tree.send(victim, 0, miss, {"miss under ", name});
     while (item.accept_cycle < 0 && !tree.hung()) @(posedge tree.envs[0].vif.clk);
     start = tree.cycle;
-    while (!item.answered && !tree.hung() && tree.cycle - start <= bound) begin
+    // a run length only, the tree checks the miss against its bound
+    stop = start + env.response_bound() +
+        (longint'(RESTART_LIMIT) + longint'(STREAM_EXTRA_WALKS)) * 24 * (longint'(env.axi.response_bound()) + 8);
+    while (!item.answered && !tree.hung() && tree.cycle < stop) begin
+      if (rises_since(link, upward, start) > 1) begin
+        tb_log::error($sformatf(
+                      "%s: restart hold raised again in cycle %0d before the miss accepted in cycle %0d was answered",
+                      name,
+                      tree.protocol.hold_cycle[link][upward][$],
+                      start
+                      ));
+        break;
+      end
       foreach (fencers[f])
       if ((tree.cycle - start) % longint'(PERIOD) == longint'(f) * longint'(PERIOD) / longint'(fencers.size()) &&
           tree.envs[fencers[f]].cores[1].queue.size() == 0) begin
@@ -249,37 +322,54 @@ class tb_restart_limit_test extends tb_tree_test;
         offered.push_back(tree.cycle);
         issued++;
       end
+      if ((tree.cycle - start) % longint'(BYSTANDER_PERIOD) == 0 &&
+          tree.envs[bystander].cores[3].queue.size() == 0) begin
+        open.push_back(tree.fence(
+                       bystander,
+                       3,
+                       fence_request(
+                           4 * GROUP_HFENCE_VVMA, other_space, random_page(other_space), 1'b0
+                       ),
+                       $sformatf(
+                           "%s bystander %0d", name, issued)
+                       ));
+        offered.push_back(tree.cycle);
+      end
       if (address_form && tree.envs[victim].cores[2].queue.size() == 0)
         void'(tree.send(victim, 2, miss, {"repeat of the miss under ", name}));
       @(posedge tree.envs[0].vif.clk);
     end
 
+    if (!item.answered)
+      tb_log::info($sformatf(
+                   "%s: miss not answered when the stream stopped %0d cycles after its acceptance, %0d fences issued",
+                   name,
+                   tree.cycle - start,
+                   issued
+                   ));
+    drain_tree(name);
+
     // the hold shows as fences waiting at the port
     foreach (open[f])
       if (open[f].item.accept_cycle > 0 && open[f].item.accept_cycle - offered[f] > longest_hold)
         longest_hold = open[f].item.accept_cycle - offered[f];
-    if (!item.answered)
-      tb_log::error($sformatf(
-                    "%s: miss not answered %0d cycles after acceptance while %0d fences were issued",
-                    name,
-                    bound,
-                    issued
-                    ));
-    else
+    if (item.answered)
       tb_log::info($sformatf(
-                   "%s: miss answered after %0d cycles, bound %0d, %0d fences issued, longest wait at the port %0d",
+                   "%s: miss answered after %0d cycles with %0d covering fences meanwhile, %0d fences issued, longest wait at the port %0d",
                    name,
                    item.valid_cycle - item.accept_cycle,
-                   bound,
+                   tree.covering_fences(
+                       victim, item.req, start, item.valid_cycle
+                   ),
                    issued,
                    longest_hold
                    ));
-    if (tree.protocol.holds_raised == holds_before)
+    if (rises_since(link, upward, start) == 0)
       tb_log::error($sformatf("cover: %s raised no restart hold on the links", name));
     if (item.answered)
       tb_log::measure($sformatf("restart_limit_miss_latency_%s", name), $sformatf(
                       "%0d", item.valid_cycle - item.accept_cycle));
-    drain_tree(name);
+    check_held(name, link, upward, start, open);
   endtask
 
   function core_req_t fresh_miss();
@@ -295,20 +385,19 @@ class tb_restart_limit_test extends tb_tree_test;
 
     // local context fences in the walking instance
     fencers = '{3};
-    stream("local_sfence_x0_x0", 3, fresh_miss(), fencers, 1'b0, 4 * GROUP_SFENCE_GUEST + 0, 1'b0,
-           0);
+    stream("local_sfence_x0_x0", 3, fresh_miss(), fencers, 1'b0, 4 * GROUP_SFENCE_GUEST + 0, 1'b0);
     fencers = '{0};
-    stream("local_vvma_x0_x0_root", 0, fresh_miss(), fencers, 1'b0, 4 * GROUP_HFENCE_VVMA + 0, 1'b0,
-           0);
+    stream("local_vvma_x0_x0_root", 0, fresh_miss(), fencers, 1'b0, 4 * GROUP_HFENCE_VVMA + 0,
+           1'b0);
 
     // broadcast context fences from one core of another instance
     fencers = '{1};
-    stream("bcast_vvma_x0_x0", 3, fresh_miss(), fencers, 1'b1, 4 * GROUP_HFENCE_VVMA + 0, 1'b0, 2);
+    stream("bcast_vvma_x0_x0", 3, fresh_miss(), fencers, 1'b1, 4 * GROUP_HFENCE_VVMA + 0, 1'b0);
 
     // broadcast address fences from two instances on a page that a third keeps missing
     fencers = '{1, 2};
     stream("bcast_vvma_va_two_origins", 3, fresh_miss(), fencers, 1'b1, 4 * GROUP_HFENCE_VVMA + 2,
-           1'b1, 4);
+           1'b1);
   endtask
 endclass
 
@@ -322,8 +411,8 @@ class tb_tree_reset_test extends tb_bcast_random_test;
   endfunction
 
   function bit broadcast_midway();
-    foreach (tree.protocol.outstanding[k]) begin
-      tb_bcast fence = tree.protocol.outstanding[k];
+    foreach (tree.protocol.fences[k]) begin
+      tb_bcast fence = tree.protocol.fences[k];
       if (!fence.answered && fence.apply_cycle[0] >= 0 && fence.ack_cycle[0] < 0) return 1'b1;
     end
     return 1'b0;
