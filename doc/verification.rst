@@ -306,11 +306,15 @@ A monitor on each link direction checks the following:
   that class is consumed on arrival.
 * Every hold message changes the level last sent on its link direction.
 
-A checker across the links follows every broadcast fence by origin and tag:
+A checker across the links follows every broadcast fence from its first
+flit to its last done:
 
 * The request that leaves the origin carries the fence of one of its cores,
-  with the operand flags, the VMID of ``hgatp``, rs2 and the fenced page, and
-  a tag that no outstanding fence of that origin uses.
+  with the operand flags, the VMID of ``hgatp``, rs2 and the fenced page. Its
+  tag must be free at the origin. Below the root a tag is free once the done
+  of the fence that last used it has reached the origin, and at the root once
+  both children have acked that fence, because those are the points at which
+  the origin may answer.
 * A middle node forwards a request only after it arrived, and the root sends
   an apply only after the request reached it. Every link carries the applies
   in the order in which the root first sent them.
@@ -322,6 +326,28 @@ A checker across the links follows every broadcast fence by origin and tag:
   every link carried the apply and its ack, and, below the root, after the done
   reached it. Dones follow the root order on every link, and by the end of a
   test every link has carried the done of every answered fence.
+
+The root may give a tag to a new fence while the dones of the fence that
+last used it are still on their way down. A flit is therefore matched to the
+oldest fence of its origin and tag that still waits for that flit on that
+link, never by origin and tag alone. A reset of the tree drops every fence,
+tag, credit count and hold level that the checker holds, as the reset rule of
+the interface requires of the instances.
+
+Each instance checks the response bound of the interface for every request
+it has accepted. The bound grows by one walk time for every fence that takes
+effect in that instance while the request is outstanding and matches its
+context: its own fences from their handshake, and the applies of other
+instances from the cycle they reach it (at the root, from the cycle it sends
+them). The page of an address fence and the global bit are not compared, and
+a fence is counted even while the request is queued rather than walked, so
+the count can only be larger than the one that the interface names. A
+request past the bound is reported with its instance, and the report lists
+every request that waited longer than the bound without growth, with its
+covering fences and the cycle of the last one.
+
+A tree run shows up to 10,000 error lines, so that a known issue is matched
+against every error that the run found.
 
 The scoreboards check translations against the model. A context fence binds
 its own instance for requests handshaken two or more cycles after it, and
@@ -375,10 +401,13 @@ answer on. The model decides which table changes a fence covers.
      - A cold walk on 40-cycle memory while another core fences its context
        every 30 cycles, locally in the walking instance or at the root, and as
        broadcasts from another instance. Broadcast address fences from two
-       instances on a page that a third keeps missing. The miss must be
-       answered within the response bound grown by RESTART_LIMIT walks (and
-       one walk for each broadcast that can be in flight elsewhere), and a
-       restart hold must cross the links.
+       instances on a page that a third keeps missing. A core of a bystander
+       instance fences another VM every 50 cycles. The restart hold must cross
+       the links, and no fence of any core may be handshaken while it is
+       raised, from 16 cycles after it leaves the walking instance to 4
+       cycles before it falls there. The walk that raised the hold answers its
+       requests when it ends, so the hold must not rise a second time before
+       the miss is answered. The miss is checked against the grown bound.
    * - tree_reset
      - Random traffic with broadcasts, reset of all four instances while an
        apply is on its way down, and a broadcast fence and a translation
@@ -620,6 +649,15 @@ Not yet run
 -----------
 
 Layout and the gate-level check have not been run, and synthesis of the
-whole block has not completed. Coverage is measured by ``make coverage`` on a
+whole block has not completed.
+
+The four-instance tests have not been run since the link checker began to
+match each flit to the fence that waits for it and the tree began to check
+the grown response bound. The new matching was replayed outside the tree on
+the flit sequences that tree_reset reported (a root tag taken again while
+the dones of its last fence were still on their way down, a leaf tag taken
+again in the cycle in which its fence was answered), which it accepts, and
+on a tag taken early at a leaf and at the root and a done sent twice, which
+it reports. Coverage is measured by ``make coverage`` on a
 subset of the single-instance tests only. The README's known issues list
 names every test that fails and why.

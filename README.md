@@ -117,9 +117,8 @@ still fails.
 
 | Issue | Reason |
 |---|---|
-| Late answers under random broadcasts | `dv/tree` test `bcast_random` on seed 1 answers some translations more than 10,240 cycles after they were accepted, while broadcasts from every instance keep restarting walks. The run completes and 150 broadcasts are answered, but the testbench shows only its first 40 errors, so other errors of that run may be hidden. The cause is not found yet. Listed in `dv/known_issues.txt`. Seed 2 passes. |
-| Restart limit not effective at the top level | `dv/tree` test `restart_limit`: a miss under a stream of covering fences from another core (local and broadcast forms) is not answered within its bound and the instance stops making progress, so the second plan review's case 6 is not closed at the top level even though `dv/unit/walk restart_limit` and `dv/unit/sdn hold` pass. Listed in `dv/known_issues.txt`. |
-| Reset of the tree in mid-broadcast | `dv/tree` test `tree_reset` (both seeds): after a reset of all four instances while broadcasts are in flight, the link checker reports reused tags and applies and dones out of the root's order, and broadcasts answered without being seen on the links. It is not yet known whether the checker or the tree keeps state across the reset. Listed in `dv/known_issues.txt`. |
+| Late answers under random broadcasts | `dv/tree` test `bcast_random` on seeds 1 and 3 (12,000 requests) answers translations accepted in the first cycles of the run more than 10,000 cycles later, while about 240 fences, two thirds of them broadcast, are issued early in the run. The interface grows the bound by one walk for every covering fence, and the tree now checks that grown bound, but the runs have not been repeated with it, so it is not known yet whether these answers are late. Listed in `dv/known_issues.txt`. Seed 2 passes on 6,000 requests. |
+| Restart limit not effective at the top level | `dv/tree` test `restart_limit`: under a local fence stream the hold falls when the walk that raised it ends, a fence waiting at its port then takes effect before the result is on the core port, the miss is walked again with a new restart count, and the hold rises over a hundred times in one run while the miss is not answered. Under the broadcast stream instance 3 then stops answering with no read outstanding. The second plan review's case 6 is therefore not closed at the top level, although `dv/unit/walk restart_limit` and `dv/unit/sdn hold` pass. Listed in `dv/known_issues.txt`. |
 | L2 fill missing in early fence passes | In `dv/tb` test `fence_sweep` the first L2-hit pass of each VA fence form finds the page that another core walked 20 cycles earlier missing from the L2, so those passes test a walk instead of an L2 hit. No response is wrong. The cause is not found yet. Listed in `dv/known_issues.txt`. |
 | Address fence stream throughput | Under an address fence every cycle on the same banks, lookups wait up to 5,657 cycles (`fence_stream`), within the response bound but far above the L2-hit latency, because probes keep at least half of each bank. |
 | Synthesis and timing not measured | `make synth` runs the ASAP7 flow, but its technology mapping did not finish on the whole block in the time available (ABC ran for over 45 minutes on dkt_ctx alone). dkt_wsched alone through the same configuration gives 30,336 cells and +249.6 ps worst slack at 2.6 ns, run by hand, not by `make synth`. No path has been fixed for timing, and layout and the gate-level check have not been run. |
