@@ -468,7 +468,7 @@ class tb_tree_env;
       tb_log::info($sformatf("instance %0d:", i));
       envs[i].sb.report();
       tb_log::info($sformatf(
-                   "%0d memory reads, %0d requests past the bound without fences, %0d past the grown bound",
+                   "%0d memory reads, %0d requests past the bound before growth, %0d past the grown bound",
                    envs[i].axi.reads,
                    slow_items[i].size(),
                    late_count[i]
