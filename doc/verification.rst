@@ -404,8 +404,9 @@ answer on. The model decides which table changes a fence covers.
        instances on a page that a third keeps missing. A core of a bystander
        instance fences another VM every 50 cycles. The restart hold must cross
        the links, and no fence of any core may be handshaken while it is
-       raised, from 16 cycles after it leaves the walking instance to 4
-       cycles before it falls there. The walk that raised the hold answers its
+       raised. That span starts when the hold leaves the walking instance on
+       its link, or 16 cycles later in the other instances, and ends 4 cycles
+       before its fall leaves the walking instance. The walk that raised the hold answers its
        requests when it ends, so the hold must not rise a second time before
        the miss is answered. The miss is checked against the grown bound.
    * - tree_reset

@@ -228,9 +228,9 @@ class tb_restart_limit_test extends tb_tree_test;
   endfunction
 
   // Every new fence of every core is held while the hold is raised. The hold takes effect in the
-  // victim's instance when it rises and reaches the others within HOLD_REACH cycles, and its fall
-  // leaves the victim within 4 cycles, so only handshakes well inside a raised span are errors.
-  function void check_held(string name, int link, bit upward, longint start,
+  // victim's instance before it leaves on the link and reaches the others within HOLD_REACH
+  // cycles, and its fall leaves the victim within 4 cycles, so handshakes in those margins pass.
+  function void check_held(string name, int victim, int link, bit upward, longint start,
                            tb_tree_fence fences[$]);
     longint rise = -1;
     longint spans[$];
@@ -250,8 +250,9 @@ class tb_restart_limit_test extends tb_tree_test;
     end
     foreach (fences[f]) begin
       longint taken = fences[f].item.accept_cycle;
+      longint reach = fences[f].origin == victim ? 0 : longint'(HOLD_REACH);
       for (int k = 0; k + 1 < spans.size(); k += 2)
-      if (taken >= spans[k] + longint'(HOLD_REACH) && taken <= spans[k+1] - 4)
+      if (taken >= spans[k] + reach && taken <= spans[k+1] - 4)
         tb_log::error($sformatf(
                       "%s: instance %0d core %0d %s handshaken in cycle %0d while the restart hold was raised from cycle %0d to %0d",
                       name,
@@ -369,7 +370,7 @@ class tb_restart_limit_test extends tb_tree_test;
     if (item.answered)
       tb_log::measure($sformatf("restart_limit_miss_latency_%s", name), $sformatf(
                       "%0d", item.valid_cycle - item.accept_cycle));
-    check_held(name, link, upward, start, open);
+    check_held(name, victim, link, upward, start, open);
   endtask
 
   function core_req_t fresh_miss();
