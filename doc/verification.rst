@@ -402,13 +402,15 @@ answer on. The model decides which table changes a fence covers.
        every 30 cycles, locally in the walking instance or at the root, and as
        broadcasts from another instance. Broadcast address fences from two
        instances on a page that a third keeps missing. A core of a bystander
-       instance fences another VM every 50 cycles. The restart hold must cross
-       the links, and no fence of any core may be handshaken while it is
-       raised. That span starts when the hold leaves the walking instance on
-       its link, or 16 cycles later in the other instances, and ends 4 cycles
-       before its fall leaves the walking instance. The walk that raised the hold answers its
-       requests when it ends, so the hold must not rise a second time before
-       the miss is answered. The miss is checked against the grown bound.
+       instance fences another VM every 50 cycles. The restart hold must
+       cross the links, and no fence of any core may be handshaken while it
+       is raised. That span starts when the hold leaves the walking instance
+       on its link, or 16 cycles later in the other instances, and ends 4
+       cycles before its fall leaves the walking instance. The walk that
+       raised the hold answers its requests when it ends, so the hold must not
+       rise a second time before the miss is answered. The miss is checked
+       against the grown bound. Restart counts are not seen at the ports, so
+       the cycle in which the hold rises is not checked.
    * - tree_reset
      - Random traffic with broadcasts, reset of all four instances while an
        apply is on its way down, and a broadcast fence and a translation
@@ -650,7 +652,8 @@ Not yet run
 -----------
 
 Layout and the gate-level check have not been run, and synthesis of the
-whole block has not completed.
+whole block has not completed. Coverage is measured by ``make coverage`` on a
+subset of the single-instance tests only.
 
 The four-instance tests have not been run since the link checker began to
 match each flit to the fence that waits for it and the tree began to check
@@ -659,6 +662,6 @@ the flit sequences that tree_reset reported (a root tag taken again while
 the dones of its last fence were still on their way down, a leaf tag taken
 again in the cycle in which its fence was answered), which it accepts, and
 on a tag taken early at a leaf and at the root and a done sent twice, which
-it reports. Coverage is measured by ``make coverage`` on a
-subset of the single-instance tests only. The README's known issues list
-names every test that fails and why.
+it reports.
+
+The README's known issues list names every test that fails and why.
