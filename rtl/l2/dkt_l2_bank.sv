@@ -91,8 +91,8 @@ module dkt_l2_bank
   // pipeline
   bank_op_e read_op_q;
   bank_op_e check_op_q;
-  l2_stage_t read_d;
-  l2_stage_t read_q;
+  l2_read_t read_d;
+  l2_read_t read_q;
   l2_stage_t check_d;
   l2_stage_t check_q;
   l2_entry_t [L2_WAYS-1:0] ram_rdata;
@@ -263,10 +263,8 @@ module dkt_l2_bank
     );
   end
 
-  // valid snapshots follow every clear and write to their set until the compare
   always_comb begin
     read_d.set = set;
-    read_d.snap = valid_q[set] & ~(check_q.set == set ? clear_mask : '0);
     read_d.core = lookup_core;
     read_d.lookup = lookup_selected;
     read_d.lookup.stale = lookup_selected.stale ||
@@ -274,10 +272,16 @@ module dkt_l2_bank
     read_d.probe_index = probe_ref_i.index;
   end
 
+  // The valid snapshot is read one cycle after the ram address, to keep the 128-set read off the
+  // arbitration path. No write can land in the address cycle, and clears of that cycle are
+  // already in valid_q, so only the clears and writes of this cycle are masked.
   always_comb begin
-    check_d = read_q;
-    check_d.snap = read_q.snap & ~(check_q.set == read_q.set ? clear_mask : '0) &
+    check_d.set = read_q.set;
+    check_d.snap = valid_q[read_q.set] & ~(check_q.set == read_q.set ? clear_mask : '0) &
         ~(fill_set_q == read_q.set ? write_mask : '0);
+    check_d.core = read_q.core;
+    check_d.lookup = read_q.lookup;
+    check_d.probe_index = read_q.probe_index;
     check_d.lookup.stale = read_q.lookup.stale ||
         context_hit(kill_i, read_q.lookup.vmid_idx, read_q.lookup.ctx_idx);
   end

@@ -148,7 +148,14 @@ package dkt_l2_pkg;
     page_size_e size;
   } l2_probe_ref_t;
 
-  // bank pipeline stage
+  // bank pipeline stages, the valid snapshot is taken in the second
+  typedef struct packed {
+    l2_set_t set;
+    logic [CORE_W-1:0] core;
+    l2_lookup_t lookup;
+    logic [PROBE_INDEX_W-1:0] probe_index;
+  } l2_read_t;
+
   typedef struct packed {
     l2_set_t set;
     logic [L2_WAYS-1:0] snap;
