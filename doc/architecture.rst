@@ -206,7 +206,7 @@ already current in the slice.
      - L2 handshake, bank arbitration, SRAM address
    * - 4
      -
-     - SRAM data registered
+     - SRAM data and valid snapshot registered
    * - 5
      -
      - tag and epoch compare, way select, response pulse to the slice
@@ -216,6 +216,11 @@ already current in the slice.
    * - 7
      -
      - response valid, L1 fill
+
+The valid bits of every L2 set are kept in flops. A bank reads the valid
+snapshot of the set in cycle 4 from its registered set address, with the clears
+and the fill write of that cycle masked, so the 128-set read does not follow
+the bank arbitration in cycle 3.
 
 A context switch adds the resolve, which answers three cycles after its
 handshake when no eviction is needed. Each L1 entry records the V bit of the
