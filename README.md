@@ -106,7 +106,30 @@ of four instances two hops deep (root, two children, one grandchild).
 | Context fence take-effect in the tree | at most 2 cycles | 2 | `bcast_local_effect` |
 
 Synthesis (`make synth`) has not completed on the whole block, so there is
-no cell count, area or slack yet. See known issues.
+no cell count, area or slack for dkt_top yet. The units below were each
+synthesized and timed alone by hand with the flow's own targets and the
+project's configuration (`make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=syn/config.mk DESIGN_NAME=<unit> synth`, then `run
+RUN_SCRIPT=syn/sta.tcl`), at 2.6 ns and the slow corner, before placement.
+Every data port carries the SDC's input or output delay of 30% of the period.
+
+| Unit | Cells | Worst setup slack | Worst path |
+|---|---|---|---|
+| dkt_l1_slice | 76,514 | +709.2 ps | `core_resp_ready_i` to `drain_done_o` |
+| dkt_l2_bank | 56,948 | +256.4 ps | `lookup_valid_i` through the bank arbitration to the set address register |
+| dkt_l2_collect | 88,749 | +194.5 ps | `bank_result_i` to `resp_o` |
+| dkt_l2_front | 34,138 | +395.1 ps | `req_i` to `lookup_o` |
+| dkt_wsched | 30,336 | +249.6 ps | `miss_i` to `miss_ready_o` |
+
+The port budgets do not bound paths that cross units, and these were not
+timed as one netlist. The tightest one found by adding the unit segments is
+the L2 hit in cycle 5: bank register to `result_o` 886 ps, collector
+`bank_result_i` to `resp_o` 796 ps, and slice `l2_resp_i` to its slot
+registers about 520 ps, about 2.2 ns of the 2.55 ns left after clock
+uncertainty. The L2 lookup in cycle 3 (slice request register 100 ps, front
+585 ps, bank arbitration to the set address register 1,386 ps and its setup)
+comes to about 2.2 ns as well.
+dkt_l2_huge and dkt_l2_probe were not timed.
 
 ## Known issues
 
@@ -122,7 +145,7 @@ still fails.
 | Reset of the tree in mid-broadcast | `dv/tree` test `tree_reset` (both seeds): after a reset of all four instances while broadcasts are in flight, the link checker reports reused tags and applies and dones out of the root's order, and broadcasts answered without being seen on the links. It is not yet known whether the checker or the tree keeps state across the reset. Listed in `dv/known_issues.txt`. |
 | L2 fill missing in early fence passes | In `dv/tb` test `fence_sweep` the first L2-hit pass of each VA fence form finds the page that another core walked 20 cycles earlier missing from the L2, so those passes test a walk instead of an L2 hit. No response is wrong. The cause is not found yet. Listed in `dv/known_issues.txt`. |
 | Address fence stream throughput | Under an address fence every cycle on the same banks, lookups wait up to 5,657 cycles (`fence_stream`), within the response bound but far above the L2-hit latency, because probes keep at least half of each bank. |
-| Synthesis and timing not measured | `make synth` runs the ASAP7 flow, but its technology mapping did not finish on the whole block in the time available (ABC ran for over 45 minutes on dkt_ctx alone). dkt_wsched alone through the same configuration gives 30,336 cells and +249.6 ps worst slack at 2.6 ns, run by hand, not by `make synth`. No path has been fixed for timing, and layout and the gate-level check have not been run. |
+| Whole-block timing not measured | `make synth` runs the ASAP7 flow, but its technology mapping did not finish on the whole block in the time available (ABC ran for over 45 minutes on dkt_ctx alone, and for 46 minutes on dkt_l2 alone without finishing). dkt_l1 is eight slices of about 76,500 cells and dkt_l2 holds four banks of about 57,000 cells, so both are timed by unit (see the measured results). Those figures come from synthesis before placement, with no wire load and with high-fanout nets unbuffered: the worst path of dkt_l2_bank ends in one gate driving the set address of the eight way RAMs and a register (17 loads, 530 ps). Paths between units are estimated from unit segments only. Layout and the gate-level check have not been run. |
 | Coverage outside CI | `make coverage` measures 96.2% of lines and 93.3% of branches of `rtl/` (ctx 84.6% and 83.3%, sdn 93.5% and 80.4%) on a subset of the `dv/tb` tests, run once by hand. It is not part of CI because its build and runs add about ten minutes, and it leaves out the unit, tree and long top-level tests. The context and VMID eviction paths of dkt_ctx are not reached by those tests. |
 | Mutants | 24 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M15 (named `fence_split`) and M27 (named `fence_sweep`, a known issue) are not enabled yet, M14 and M30 have no test that kills them, and M19 is believed equivalent (the value it changes is not read in the cycle where it differs) but not proved, with both waivers used. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
