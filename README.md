@@ -123,7 +123,7 @@ Every data port carries the SDC's input or output delay of 30% of the period.
 
 The port budgets do not bound paths that cross units, and these were not
 timed as one netlist. The tightest one found by adding the unit segments is
-the L2 hit in cycle 5: bank register to `result_o` 886 ps, collector
+the L2 hit in cycle 5: bank register to `result_o` 846 ps, collector
 `bank_result_i` to `resp_o` 796 ps, and slice `l2_resp_i` to its slot
 registers about 520 ps, about 2.2 ns of the 2.55 ns left after clock
 uncertainty. The L2 lookup in cycle 3 (slice request register 100 ps, front
