@@ -383,7 +383,10 @@ module tb_walk;
     return mem.exists(word) ? mem[word] : 64'h0;
   endfunction
 
+  // helpers that read only their arguments are kept out of line, because inlining them at every
+  // call site made Verilator's gate pass many times slower on this testbench
   function automatic bit coin();
+    /*verilator no_inline_task*/
     return $urandom_range(0, 1) == 1;
   endfunction
 
@@ -400,6 +403,7 @@ module tb_walk;
   endfunction
 
   function automatic int size_bits(int size);
+    /*verilator no_inline_task*/
     case (size)
       SZ_4K:   return 0;
       SZ_64K:  return 4;
@@ -410,10 +414,12 @@ module tb_walk;
   endfunction
 
   function automatic logic [PPN_W-1:0] low_mask(int size);
+    /*verilator no_inline_task*/
     return (PPN_W'(1) << size_bits(size)) - 1;
   endfunction
 
   function automatic int size_of_level(int level);
+    /*verilator no_inline_task*/
     case (level)
       0: return SZ_4K;
       1: return SZ_2M;
@@ -423,6 +429,7 @@ module tb_walk;
   endfunction
 
   function automatic int level_of_size(int size);
+    /*verilator no_inline_task*/
     case (size)
       SZ_4K, SZ_64K: return 0;
       SZ_2M: return 1;
@@ -441,6 +448,7 @@ module tb_walk;
   // pte fields as the privileged specification lays them out
   function automatic logic [63:0] make_pte(logic [PPN_W-1:0] ppn, bit r, bit w, bit x, bit u, bit g,
                                            bit a, bit d, bit n, logic [1:0] pbmt);
+    /*verilator no_inline_task*/
     logic [63:0] pte;
     pte = '0;
     pte[0] = 1'b1;
@@ -458,15 +466,18 @@ module tb_walk;
   endfunction
 
   function automatic logic [PPN_W-1:0] pte_ppn(logic [63:0] pte);
+    /*verilator no_inline_task*/
     return pte[53:10];
   endfunction
 
   function automatic bit pte_is_leaf(logic [63:0] pte);
+    /*verilator no_inline_task*/
     return pte[1] || pte[3];
   endfunction
 
   // 1 when the pte may not be used whatever the access
   function automatic bit pte_bad(logic [63:0] pte, int level, bit g_stage);
+    /*verilator no_inline_task*/
     bit v, r, w, x, u, a, d, n;
     logic [1:0] pbmt;
     logic [PPN_W-1:0] ppn;
@@ -490,40 +501,48 @@ module tb_walk;
   endfunction
 
   function automatic int pte_size(logic [63:0] pte, int level);
+    /*verilator no_inline_task*/
     return pte[63] ? SZ_64K : size_of_level(level);
   endfunction
 
   function automatic logic [PPN_W-1:0] merge_page(logic [PPN_W-1:0] leaf, logic [PPN_W-1:0] page,
                                                   int size);
+    /*verilator no_inline_task*/
     return (leaf & ~low_mask(size)) | (page & low_mask(size));
   endfunction
 
   function automatic logic [10:0] table_index(logic [PPN_W-1:0] page, int level, bit wide_root);
+    /*verilator no_inline_task*/
     logic [PPN_W-1:0] shifted;
     shifted = page >> (9 * level);
     return wide_root ? shifted[10:0] : {2'b00, shifted[8:0]};
   endfunction
 
   function automatic logic [8:0] vs_slot(logic [PPN_W-1:0] vpn, int level);
+    /*verilator no_inline_task*/
     logic [PPN_W-1:0] shifted;
     shifted = vpn >> (9 * level);
     return shifted[8:0];
   endfunction
 
   function automatic logic [WORD_BITS-1:0] word_of(logic [PPN_W-1:0] table_ppn, logic [10:0] index);
+    /*verilator no_inline_task*/
     return {table_ppn, 9'h0} + WORD_BITS'(index);
   endfunction
 
   function automatic bit gpa_beyond(logic [PPN_W-1:0] gppn, int g_levels);
+    /*verilator no_inline_task*/
     return g_levels == 3 ? (gppn >> 29) != 0 : (gppn >> 38) != 0;
   endfunction
 
   // the table a vs or g walk reads at a level
   function automatic logic [VPN_W-1:0] span_mask(int level);
+    /*verilator no_inline_task*/
     return ~((VPN_W'(1) << (9 * (level + 1))) - 1);
   endfunction
 
   function automatic int capped(int size);
+    /*verilator no_inline_task*/
     return size == SZ_512G ? SZ_1G : size;
   endfunction
 
@@ -581,6 +600,7 @@ module tb_walk;
   endfunction
 
   function automatic void combine(ref ref_t t, input bit vs_active, input int g_size);
+    /*verilator no_inline_task*/
     int vs_span;
     vs_span = vs_active ? t.vs_size : SZ_512G;
     t.size  = capped(vs_span < g_size ? vs_span : g_size);
@@ -854,12 +874,14 @@ module tb_walk;
   endfunction
 
   function automatic logic [PPN_W-1:0] random_page(int bits, int size);
+    /*verilator no_inline_task*/
     logic [PPN_W-1:0] page;
     page = PPN_W'({$urandom, $urandom}) & ((PPN_W'(1) << bits) - 1);
     return page & ~low_mask(size);
   endfunction
 
   function automatic int random_size(int max_size);
+    /*verilator no_inline_task*/
     int size;
     size = $urandom_range(0, max_size);
     return size;
@@ -1183,6 +1205,7 @@ module tb_walk;
   cache_answer_t gtlb_answers[$];
 
   function automatic bit probe_hits(fence_t f, int vmid, int ctx);
+    /*verilator no_inline_task*/
     return f.vmid_mask[vmid] || f.ctx_mask[ctx];
   endfunction
 
@@ -1297,19 +1320,23 @@ module tb_walk;
   endfunction
 
   function automatic string vswc_text(int level, logic [VPN_W-1:0] vpn, logic [PPN_W-1:0] ppn);
+    /*verilator no_inline_task*/
     return $sformatf("vswc level %0d vpn %h table %h", level, vpn, ppn);
   endfunction
 
   function automatic string gtlb_text(logic [GPPN_W-1:0] gppn, int size, logic [PPN_W-1:0] ppn,
                                       g_perm_t perm, logic [1:0] pbmt);
+    /*verilator no_inline_task*/
     return $sformatf("gtlb gppn %h size %0d ppn %h perm %b pbmt %0d", gppn, size, ppn, perm, pbmt);
   endfunction
 
   function automatic string gwc_text(logic [GPPN_W-1:0] gppn, int level, logic [PPN_W-1:0] ppn);
+    /*verilator no_inline_task*/
     return $sformatf("gwc gppn %h level %0d table %h", gppn, level, ppn);
   endfunction
 
   function automatic string l2_text(l2_fill_t fill);
+    /*verilator no_inline_task*/
     return $sformatf(
         "l2 vpn %h vmid %0d ctx %0d epoch %h data %h",
         fill.vpn,
@@ -1743,10 +1770,12 @@ module tb_walk;
   endtask
 
   function automatic logic [CTX_ENTRIES-1:0] ctx_bit(int ctx);
+    /*verilator no_inline_task*/
     return CTX_ENTRIES'(1) << ctx;
   endfunction
 
   function automatic logic [VMID_ENTRIES-1:0] vmid_bit(int vmid);
+    /*verilator no_inline_task*/
     return VMID_ENTRIES'(1) << vmid;
   endfunction
 
@@ -2166,6 +2195,7 @@ module tb_walk;
   endtask
 
   function automatic string result_text(walk_result_t result);
+    /*verilator no_inline_task*/
     return $sformatf(
         "point %0d class %0d implicit %0d gpa %h ppn %h size %0d vs_size %0d vs_perm %b g_perm %b pbmt %0d global %0d gppn %h no_fill %0d",
         result.fault_point,
@@ -2397,6 +2427,31 @@ module tb_walk;
 
   int walk_serial;
 
+  // every shadow walk is forked from this one process, because a fork in launch was compiled
+  // again at each inlined call site of launch and made the Verilator build many times slower
+  int shadow_walkers[$];
+  int shadow_generations[$];
+  event shadow_requested;
+
+  function automatic void start_shadow(int w, int generation);
+    shadow_walkers.push_back(w);
+    shadow_generations.push_back(generation);
+    ->shadow_requested;
+  endfunction
+
+  initial begin
+    forever begin
+      @(shadow_requested);
+      while (shadow_walkers.size() != 0) begin
+        automatic int w = shadow_walkers.pop_front();
+        automatic int generation = shadow_generations.pop_front();
+        fork
+          shadow_walk(w, generation);
+        join_none
+      end
+    end
+  end
+
   task automatic launch(int ctx, logic [VPN_W-1:0] vpn, int walker = -1);
     int candidates[$];
     int w;
@@ -2430,9 +2485,7 @@ module tb_walk;
     request_kinds[w].delete();
     walk_active[w] = 1;
     last_walker = w;
-    fork
-      shadow_walk(w, reset_generation);
-    join_none
+    start_shadow(w, reset_generation);
     @(negedge clk);
     start_valid = 0;
   endtask
@@ -2860,6 +2913,7 @@ module tb_walk;
   int restart_cover_last;
 
   function automatic int count_reads(obs_e kinds[$], int last);
+    /*verilator no_inline_task*/
     int count;
     count = 0;
     for (int i = 0; i <= last && i < kinds.size(); i++) begin
@@ -3247,9 +3301,7 @@ module tb_walk;
       walks[int'(start.walker)].id = walk_serial++;
       start_version[int'(start.walker)] = table_version;
       free_q[int'(start.walker)].delete();
-      fork
-        shadow_walk(int'(start.walker), reset_generation);
-      join_none
+      start_shadow(int'(start.walker), reset_generation);
       @(negedge clk);
       start_valid = 0;
       wait_idle();
