@@ -75,6 +75,11 @@ elab, test, formal, mutants).
 | `make model` | the rumur models of the fence and tree protocols (outside CI) |
 | `make synth` | ASAP7 synthesis of `dkt_top` and slow-corner timing of the netlist (outside CI) |
 
+`make test` starts the longest builds first (`dv/tree`, `dv/unit/walk`,
+`dv/tb`) and runs the tests of each directory as soon as its own build is
+done, within one pool of `JOBS` jobs. A `BUILT` line gives the time of each
+build, split into the Verilator run and the C++ compile.
+
 ## Measured results
 
 Measured by the single-instance top-level testbench, `make test UNIT=dv/tb`,
