@@ -55,8 +55,9 @@ Units
      - Sweep sequencing over the L2 banks and the G-TLB, snapshot and floor
        update.
    * - dkt_sdn
-     - Fence grant, decode and sequencing, local completion, and the
-       shootdown tree ports.
+     - Fence grant, decode and sequencing, local completion, the restart
+       hold with the relookup count of every miss slot, and the shootdown
+       tree ports.
    * - dkt_top
      - Instantiation and wiring only.
 
@@ -321,6 +322,23 @@ Each walker counts the restarts of its walk, up to RESTART_LIMIT (2), and the
 count clears when the walker is freed. ``restart_hold_o`` is a register. It
 rises in the cycle after the restart that brings a count to the limit and
 stays high until the cycle in which no walker at the limit is busy any more.
+
+The walker hold alone does not bound a miss. A miss slot that a fence marked
+while its walk ran discards the result of that walk, even a clean one from a
+walk restarted after the fence, and looks up again. The new lookup starts a
+new walk with a count of zero if the L2 misses, and the walker hold drops when
+the old walker is freed, so a steady stream of fences can keep the slot
+relooking forever. dkt_sdn_relookup therefore watches the L2 request port of
+every slice and counts, per miss slot, the lookups after its first one,
+leaving out its first forced walk. A slot that reaches RESTART_LIMIT
+relookups raises the hold from the next cycle until the slot is freed. The
+walker hold and the relookup hold together drive ``restart_hold`` of dkt_sdn.
+
+A walk result carries ``no_fill`` when its walker was poisoned at any time up
+to and including the cycle in which the result is loaded into the done
+register. A result without ``no_fill`` therefore comes from an attempt that no
+covering fence reached before the result was presented. dkt_wsched takes
+every result in the cycle in which it is presented, which dkt_top asserts.
 
 RAMs and flops
 --------------

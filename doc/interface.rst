@@ -354,12 +354,16 @@ Take effect
 
    A fence handshake needs room in the fence unit: at most 16 applied fences
    may wait for their completion, and a broadcast fence needs one of its
-   instance's 16 broadcast tags. While ``restart_hold`` (a walk of any
-   instance of the tree has been restarted ``RESTART_LIMIT`` times and has
-   not ended) is raised, every new fence of every core is held at its
-   request port, whether it covers that walk or not. Fences already
-   handshaken, applies of broadcast fences and their acks go on. In the
-   instance whose walker raised the hold it takes effect in the same cycle.
+   instance's 16 broadcast tags. While ``restart_hold`` is raised, every new
+   fence of every core is held at its request port, whether it covers the
+   request that raised the hold or not. The hold is raised while, in any
+   instance of the tree, a walk has been restarted ``RESTART_LIMIT`` times
+   and has not ended, or a translation has been looked up again
+   ``RESTART_LIMIT`` times because fences made its result stale, and has not
+   been answered. Fences already handshaken, applies of broadcast fences and
+   their acks go on. In the instance that raised the hold it takes effect in
+   the cycle after the restart or the handshake of the L2 lookup that
+   reached the limit.
    In the other instances it takes effect within 4 cycles per link hop plus
    the time that each hop waits for a response-class credit, which is 16
    cycles in a tree two hops deep with credits returned at once.

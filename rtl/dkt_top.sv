@@ -129,6 +129,7 @@ module dkt_top
   logic                                                       drain_req;
   logic          [        NUM_CORES-1:0]                      drain_done;
   logic                                                       restart_hold;
+  logic                                                       walk_hold;
 
   // scrubber
   logic                                                       ctx_urgent;
@@ -301,7 +302,7 @@ module dkt_top
     .l2_fill_o         (l2_fill),
     .split_valid_o     (split_valid),
     .split_o           (split),
-    .restart_hold_o    (restart_hold)
+    .restart_hold_o    (walk_hold)
   );
 
   dkt_vswc u_vswc (
@@ -360,6 +361,17 @@ module dkt_top
     .gtlb_ready_i (gtlb_scrub_ready),
     .gtlb_set_o   (gtlb_scrub_set),
     .urgent_o     (scrub_urgent)
+  );
+
+  dkt_sdn_relookup u_relookup (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .l2_req_valid_i(l2_req_valid),
+    .l2_req_ready_i(l2_req_ready),
+    .l2_req_i      (l2_req),
+    .slot_ref_i    (slot_ref),
+    .walk_hold_i   (walk_hold),
+    .restart_hold_o(restart_hold)
   );
 
   dkt_sdn u_sdn (
@@ -479,6 +491,9 @@ module dkt_top
   `DKT_ASSERT_KNOWN(ArValidKnown, axi_ar_valid_o)
   `DKT_ASSERT(ArKnown, axi_ar_valid_o |-> !$isunknown(axi_ar_o))
   `DKT_ASSERT_KNOWN(RReadyKnown, axi_r_ready_o)
+
+  // a walk result's no_fill covers fences up to its load, so the scheduler must not hold it
+  `DKT_ASSERT(WalkDoneTakenAtOnce, done_valid |-> done_ready)
 
   // shootdown credits, counted as the sender of each link direction sees them
   logic [LINKS-1:0] link_send;

@@ -141,6 +141,7 @@ module dkt_walk
   logic [WALKER_W-1:0] done_pick;
   logic done_found;
   logic done_load;
+  logic done_poisoned;
   logic done_valid_q;
   walk_done_t done_q;
   logic [NUM_WALKERS-1:0] done_holds;
@@ -502,10 +503,19 @@ module dkt_walk
     end
   end
 
+  // a fence in the load cycle counts as well, so a result without no_fill was not covered by
+  // any fence before the cycle in which it is presented
+  dkt_any_match #(
+    .WIDTH(NUM_WALKERS)
+  ) u_done_poisoned (
+    .in_i (done_grant & (poisoned_q | kill_hit | probe_hit)),
+    .any_o(done_poisoned)
+  );
+
   always_ff @(posedge clk_i) begin
     if (done_load) begin
       done_q.walker <= done_pick;
-      done_q.result <= walk_result(key_q[done_pick], state_q[done_pick], poisoned_q[done_pick]);
+      done_q.result <= walk_result(key_q[done_pick], state_q[done_pick], done_poisoned);
     end
   end
 

@@ -116,6 +116,33 @@ module tb_sdn;
     );
   end
 
+  // relookup hold, a separate instance with its own stimulus
+  logic [NUM_CORES-1:0] rl_valid;
+  logic [NUM_CORES-1:0] rl_ready;
+  l2_req_t [NUM_CORES-1:0] rl_req;
+  ctx_ref_t [NUM_SLOTS-1:0] rl_slot_ref;
+  logic rl_walk_hold;
+  logic rl_hold;
+
+  initial begin
+    rl_valid = '0;
+    rl_ready = '0;
+    rl_req = '0;
+    rl_slot_ref = '0;
+    rl_walk_hold = 1'b0;
+  end
+
+  dkt_sdn_relookup u_relookup (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .l2_req_valid_i(rl_valid),
+    .l2_req_ready_i(rl_ready),
+    .l2_req_i      (rl_req),
+    .slot_ref_i    (rl_slot_ref),
+    .walk_hold_i   (rl_walk_hold),
+    .restart_hold_o(rl_hold)
+  );
+
   // flits cross the links unchanged, credits go through the delay queues below
   always_comb begin
     up_rx_valid = '0;
@@ -925,6 +952,7 @@ module tb_sdn;
         knobs.fence_per_mille = 80;
         knobs.traffic_cycles = 8000;
       end
+      "relookup": knobs.instances = 1;
       "reset_mid": begin
         knobs.reset_period = 700;
         knobs.fence_per_mille = 80;
@@ -933,6 +961,130 @@ module tb_sdn;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+  endtask
+
+
+  // Each miss slot is allocated and freed at random and sends lookups, some of them forced
+  // walks. Its fence relookups are its lookups after the first, less its first forced walk when
+  // that was not its first lookup. The hold must follow the walkers' hold and, one cycle late,
+  // every slot that is still busy with RESTART_LIMIT relookups or more.
+  task automatic test_relookup();
+    int total[NUM_SLOTS];
+    int forces[NUM_SLOTS];
+    bit first_forced[NUM_SLOTS];
+    bit expected;
+    int relookup_holds;
+    int forced_holds;
+    int rises;
+    int resets;
+
+    relookup_holds = 0;
+    forced_holds = 0;
+    rises = 0;
+    resets = 0;
+    expected = 1'b0;
+    rl_valid = '0;
+    rl_ready = '0;
+    rl_req = '0;
+    rl_slot_ref = '0;
+    rl_walk_hold = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int step = 0; step < 40000; step++) begin
+      bit hold_next;
+      @(negedge clk);
+      cycle++;
+
+      // output of the cycle that just began
+      if (rl_hold !== (rl_walk_hold || expected)) begin
+        fail($sformatf(
+             "relookup hold %0b, expected %0b (walk hold %0b)",
+             rl_hold,
+             rl_walk_hold || expected,
+             rl_walk_hold
+             ));
+      end
+      if (expected && !rl_walk_hold) relookup_holds++;
+
+      // reset now and then, which clears every count
+      if (step % 9000 == 8999) begin
+        rst_n = 1'b0;
+        rl_walk_hold = 1'b0;
+        @(negedge clk);
+        cycle++;
+        if (rl_hold !== 1'b0) fail("relookup hold high in reset");
+        rst_n = 1'b1;
+        resets++;
+        expected = 1'b0;
+        foreach (total[slot]) begin
+          total[slot] = 0;
+          forces[slot] = 0;
+          first_forced[slot] = 1'b0;
+          rl_slot_ref[slot] = '0;
+        end
+        rl_valid = '0;
+        rl_walk_hold = 1'b0;
+        continue;
+      end
+
+      // inputs of this cycle
+      if (chance(rl_walk_hold ? 50 : 4)) rl_walk_hold = !rl_walk_hold;
+      foreach (rl_slot_ref[slot]) begin
+        if (rl_slot_ref[slot].valid ? chance(30) : chance(40)) begin
+          rl_slot_ref[slot].valid = !rl_slot_ref[slot].valid;
+          total[slot] = 0;
+          forces[slot] = 0;
+          first_forced[slot] = 1'b0;
+        end
+      end
+      for (int core = 0; core < NUM_CORES; core++) begin
+        int busy[$];
+        rl_valid[core] = 1'b0;
+        rl_ready[core] = chance(700);
+        rl_req[core]   = '0;
+        for (int slot = 0; slot < L1_SLOTS; slot++)
+        if (rl_slot_ref[core*L1_SLOTS+slot].valid) busy.push_back(slot);
+        if (busy.size() != 0 && chance(120)) begin
+          rl_valid[core] = 1'b1;
+          rl_req[core].slot = SLOT_W'(busy[random_below(busy.size())]);
+          rl_req[core].force_walk = chance(150);
+          rl_req[core].vpn = VPN_W'(next_random());
+        end
+      end
+
+      // hold after this cycle's edge, from the counts before this cycle's lookups
+      hold_next = 1'b0;
+      foreach (total[slot]) begin
+        int relookups;
+        relookups = total[slot] - 1 - (!first_forced[slot] && forces[slot] > 0 ? 1 : 0);
+        if (rl_slot_ref[slot].valid && total[slot] > 0 && relookups >= RESTART_LIMIT) begin
+          hold_next = 1'b1;
+          if (forces[slot] > 0) forced_holds++;
+        end
+      end
+      if (hold_next && !expected) rises++;
+      expected = hold_next;
+
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (rl_valid[core] && rl_ready[core]) begin
+          int slot;
+          slot = core * L1_SLOTS + int'(rl_req[core].slot);
+          if (total[slot] == 0) first_forced[slot] = rl_req[core].force_walk;
+          total[slot]++;
+          if (rl_req[core].force_walk) forces[slot]++;
+        end
+      end
+    end
+
+    $display(
+        "relookup holds: %0d rises, %0d cycles without the walk hold, %0d with a forced walk, %0d resets",
+        rises, relookup_holds, forced_holds, resets);
+    if (rises < 20) fail("too few relookup holds raised");
+    if (relookup_holds == 0) fail("no relookup hold apart from the walk hold");
+    if (forced_holds == 0) fail("no relookup hold of a slot with a forced walk");
+    if (resets == 0) fail("no reset");
   endtask
 
   task automatic require(string name, int count, int minimum);
@@ -949,6 +1101,19 @@ module tb_sdn;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 64'h9e37_79b9_7f4a_7c15 ^ 64'(seed);
     void'(next_random());
+    if (test_name == "relookup") begin
+      cycle  = 0;
+      errors = 0;
+      set_knobs();
+      set_topology();
+      clear_inputs();
+      clear_reference();
+      test_relookup();
+      $display("test %s seed %0d, %0d cycles", test_name, seed, cycle);
+      if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
     set_knobs();
     set_topology();
 

@@ -335,6 +335,7 @@ module tb_walk;
   longint answer_cycle_of[NW];
   longint free_cycle_of[NW];
   int fills_of[NW];
+  longint result_cycle_of[NW];
   walk_result_t result_of[NW];
   int walks_done;
   int restarts;
@@ -2296,7 +2297,8 @@ module tb_walk;
       shadows_running--;
       return;
     end
-    take_fences(w, o.first_valid - 1);
+    // a fence up to the cycle before the result is presented must set no_fill
+    take_fences(w, o.first_valid);
     void'(obs_q[w].pop_front());
     if (o.kind != OBS_DONE) begin
       fail($sformatf("walker %0d: request kind %0d value %h where the walk ends", w, o.kind, o.value
@@ -2310,6 +2312,7 @@ module tb_walk;
     end
     check_result(w, t, o.result, no_fill_expected, no_fill_allowed);
     result_of[w] = o.result;
+    result_cycle_of[w] = o.first_valid;
     walks_done++;
     if (o.result.no_fill) no_fill_answers++;
     if (o.result.fault_point != FAULT_AT_NONE) faults_seen[int'(o.result.fault_class)]++;
@@ -3204,6 +3207,59 @@ module tb_walk;
     end
   endtask
 
+
+  // a fence swept over the end of a walk, around the cycle in which its result is loaded
+  task automatic test_done_fence();
+    int walked_contexts [3];
+    int load_cycle_hits;
+    int after_hits;
+    walked_contexts = '{ctx_sv48_sv48x4, ctx_host_sv39, ctx_bare_sv48x4};
+    vswc_mode = CACHE_MISS;
+    gtlb_mode = CACHE_MISS;
+    cache_latency_min = 3;
+    read_latency_min = 3;
+    load_cycle_hits = 0;
+    after_hits = 0;
+    foreach (walked_contexts[i]) begin
+      for (int delay = 0; delay < 10; delay++) begin
+        logic [VPN_W-1:0] vpn;
+        int ctx;
+        int answers;
+        int w;
+        longint fence_cycle;
+        ctx = walked_contexts[i];
+        if (!map_page(ctx, SZ_4K, SZ_4K, vpn)) $fatal(1, "no room for a mapping");
+        w = $urandom_range(0, NW - 1);
+        launch(ctx, vpn, w);
+        wait_idle();
+        answers = answers_of[w];
+
+        launch(ctx, vpn, w);
+        while (answers_of[w] < answers && walk_active[w]) @(negedge clk);
+        repeat (delay) @(negedge clk);
+        fence_cycle = cycle;
+        if (delay % 2 == 0) kill_now('0, ctx_bit(ctx), 0);
+        else probe_now('0, ctx_bit(ctx), vpn);
+        wait_idle();
+
+        if (fence_cycle == result_cycle_of[w] - 1) load_cycle_hits++;
+        if (fence_cycle >= result_cycle_of[w]) after_hits++;
+        if (fence_cycle < result_cycle_of[w] && !result_of[w].no_fill)
+          fail($sformatf(
+               "ctx %0d delay %0d: fence in cycle %0d, result presented in cycle %0d without no_fill",
+               ctx,
+               delay,
+               fence_cycle,
+               result_cycle_of[w]
+               ));
+      end
+    end
+    $display("fences in the result load cycle %0d, after the result %0d", load_cycle_hits,
+             after_hits);
+    if (load_cycle_hits == 0) fail("no fence landed in the cycle in which a result was loaded");
+    if (after_hits == 0) fail("no fence landed after a result was presented");
+  endtask
+
   // reset in the middle of traffic, then a walk in the first cycle after it
   task automatic test_reset();
     for (int round = 0; round < 6; round++) begin
@@ -3294,6 +3350,7 @@ module tb_walk;
       "poison": test_poison(300, 3);
       "restart": test_restart();
       "restart_limit": test_restart_limit();
+      "done_fence": test_done_fence();
       "stress": begin
         read_error_pct = 10;
         test_stress(3000, 5, 1);

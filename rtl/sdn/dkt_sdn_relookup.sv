@@ -1,0 +1,98 @@
+`include "dkt_assert.svh"
+
+module dkt_sdn_relookup
+  import dkt_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // l2 lookups of the slices, observed at their handshake
+  input logic    [NUM_CORES-1:0] l2_req_valid_i,
+  input logic    [NUM_CORES-1:0] l2_req_ready_i,
+  input l2_req_t [NUM_CORES-1:0] l2_req_i,
+
+  // miss slots that are not free
+  // verilator lint_off UNUSEDSIGNAL
+  input ctx_ref_t [NUM_SLOTS-1:0] slot_ref_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // the walkers' own hold joins the one raised here
+  input  logic walk_hold_i,
+  output logic restart_hold_o
+);
+
+  localparam int unsigned COUNT_W = $clog2(RESTART_LIMIT + 1);
+
+  logic [NUM_SLOTS-1:0] slot_busy;
+  logic [NUM_SLOTS-1:0] sent;
+  logic [NUM_SLOTS-1:0] forced;
+  logic [NUM_SLOTS-1:0] looked_q;
+  logic [NUM_SLOTS-1:0] forced_q;
+  logic [NUM_SLOTS-1:0][COUNT_W-1:0] relookups_q;
+  logic [NUM_SLOTS-1:0] at_limit;
+  logic hold_d;
+  logic hold_q;
+
+  // lookup handshakes per slot
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slot_busy[slot] = slot_ref_i[slot].valid;
+    end
+    sent   = '0;
+    forced = '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (l2_req_valid_i[core] && l2_req_ready_i[core]) begin
+        sent[core*L1_SLOTS+int'(l2_req_i[core].slot)]   = 1'b1;
+        forced[core*L1_SLOTS+int'(l2_req_i[core].slot)] = l2_req_i[core].force_walk;
+      end
+    end
+  end
+
+  // The first lookup of a slot and its first forced walk are not fence relookups. Every later
+  // handshake of the slot is one, whatever its kind, because a forced slot stays forced.
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        looked_q[slot]    <= 1'b0;
+        forced_q[slot]    <= 1'b0;
+        relookups_q[slot] <= '0;
+      end else if (!slot_busy[slot]) begin
+        looked_q[slot]    <= 1'b0;
+        forced_q[slot]    <= 1'b0;
+        relookups_q[slot] <= '0;
+      end else if (sent[slot]) begin
+        looked_q[slot] <= 1'b1;
+        if (forced[slot]) begin
+          forced_q[slot] <= 1'b1;
+        end
+        if (looked_q[slot] && (forced_q[slot] || !forced[slot])
+            && relookups_q[slot] != COUNT_W'(RESTART_LIMIT)) begin
+          relookups_q[slot] <= relookups_q[slot] + 1'b1;
+        end
+      end
+    end
+
+    assign at_limit[slot] = slot_busy[slot] && relookups_q[slot] == COUNT_W'(RESTART_LIMIT);
+  end
+
+  dkt_any_match #(
+    .WIDTH(NUM_SLOTS)
+  ) u_any (
+    .in_i (at_limit),
+    .any_o(hold_d)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold_d;
+    end
+  end
+
+  assign restart_hold_o = walk_hold_i || hold_q;
+
+  `DKT_ASSERT(LookupFromBusySlot, (sent & ~slot_busy) == '0)
+  `DKT_ASSERT_KNOWN(HoldKnown, hold_q)
+
+endmodule

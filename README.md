@@ -36,7 +36,9 @@ by a shootdown tree.
   is answered only once every response formed before it has been accepted.
 - Broadcast fences over the shootdown tree: one up-link and two down-links of
   96-bit flits with two credit classes, root ordering, in-order acks, and a
-  hold of new fences while a walk has been restarted twice by fences.
+  hold of new fences while a walk has been restarted twice by fences or a
+  translation has been looked up again twice because fences made its result
+  stale.
 - AXI4 64-bit read master with 16 IDs, one per walker.
 
 What is not yet done or not yet measured is listed under known issues below.
@@ -126,6 +128,6 @@ still fails.
 | Coverage outside CI | `make coverage` measures 96.2% of lines and 93.3% of branches of `rtl/` (ctx 84.6% and 83.3%, sdn 93.5% and 80.4%) on a subset of the `dv/tb` tests, run once by hand. It is not part of CI because its build and runs add about ten minutes, and it leaves out the unit, tree and long top-level tests. The context and VMID eviction paths of dkt_ctx are not reached by those tests. |
 | Mutants | 24 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M15 (named `fence_split`) and M27 (named `fence_sweep`, a known issue) are not enabled yet, M14 and M30 have no test that kills them, and M19 is believed equivalent (the value it changes is not read in the cycle where it differs) but not proved, with both waivers used. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
-| Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, every new fence is held at every core port, not only the fences that cover that walk. |
+| Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
 | L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. No test checks that case on its own. |
