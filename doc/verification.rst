@@ -407,7 +407,15 @@ Unit testbenches
    * - dv/unit/walk
      - Every mode and leaf size at both stages, every structural fault, AXI
        errors, exact read counts, poison at every step with restart, 16 walks
-       in flight, backpressure and reset.
+       in flight, backpressure and reset. A fence swept over the end of a
+       walk must set ``no_fill`` whenever it lands before the cycle in which
+       the result is presented.
+   * - dv/unit/sdn
+     - Four fence units joined as a tree with delayed credits: every fence
+       kind, parked retries, probes, broadcasts from every instance, the
+       restart hold across the links and reset in mid-traffic. The relookup
+       hold is checked every cycle against a count of each miss slot's
+       lookups kept by the testbench.
    * - dv/unit/wc
      - VS walk cache levels and fences, G-TLB sizes, replacement, epochs,
        G walk cache, the lookup hold during a GPA probe, scrub and epoch wrap.
