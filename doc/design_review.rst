@@ -134,4 +134,4 @@ not pass, says so in the last column.
      - medium
      - After a set number of restarts of one walk, covering fences are held
        at the core ports until that walk ends.
-     - Built: dkt_walk raises a hold after two restarts of one walk, and every instance holds new fences at its core ports while any hold is up (SDN_MSG_HOLD on the tree). dv/unit/walk restart_limit and dv/unit/sdn hold pass. The top-level case is dv/tree restart_limit (see README for its state).
+     - Built: dkt_walk raises a hold after two restarts of one walk, dkt_sdn_relookup after two fence relookups of one miss slot, and every instance holds new fences at its core ports while any hold is up (SDN_MSG_HOLD on the tree). The walker count alone let a miss slot drop the clean result of the held walk and start a new walk with a zero count. dv/unit/walk restart_limit, dv/unit/sdn hold and relookup, and dv/tree restart_limit pass.

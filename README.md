@@ -106,6 +106,7 @@ of four instances two hops deep (root, two children, one grandchild).
 | Broadcast fence, origin handshake to its response, all 16 walkers of every instance busy, every form from every instance | at most 64 cycles | 18 to 25 | `bcast_walkers_busy` |
 | Broadcast fence take-effect in its own instance, at a leaf, the middle node and the root | at most 2 cycles | 2, 2, 2 | `bcast_local_effect` |
 | Context fence take-effect in the tree | at most 2 cycles | 2 | `bcast_local_effect` |
+| Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound grown by the restart limit (19,264 to 31,936 cycles) | 1,013 to 1,627 | `restart_limit` |
 
 Synthesis (`make synth`) has not completed on the whole block, so there is
 no cell count, area or slack yet. See known issues.
@@ -119,8 +120,9 @@ still fails.
 
 | Issue | Reason |
 |---|---|
-| Late answers under random broadcasts | `dv/tree` test `bcast_random` on seed 1 answers some translations more than 10,240 cycles after they were accepted, while broadcasts from every instance keep restarting walks. The run completes and 150 broadcasts are answered, but the testbench shows only its first 40 errors, so other errors of that run may be hidden. The cause is not found yet. Listed in `dv/known_issues.txt`. Seed 2 passes. |
-| Restart limit not effective at the top level | `dv/tree` test `restart_limit`: a miss under a stream of covering fences from another core (local and broadcast forms) is not answered within its bound and the instance stops making progress, so the second plan review's case 6 is not closed at the top level even though `dv/unit/walk restart_limit` and `dv/unit/sdn hold` pass. Listed in `dv/known_issues.txt`. |
+| Tag reuse seen by the link checker | `dv/tree` test `bcast_random` on seed 2: the tree frees a broadcast tag when the done reaches the origin, while the link checker keeps the fence open until its core response. A new broadcast that takes the tag in the cycle of the old response is reported as a reused tag. Which tag lifetime the interface means is not settled. Listed in `dv/known_issues.txt`. |
+| Fewer credit stalls under the restart hold | `dv/tree` test `bcast_backpressure`: the hold, which miss slots looked up again twice now raise as well, holds the broadcast bursts of the no-delay phase at the core ports, so the root-to-middle link no longer runs out of request credits in that phase and its cover point fails. Listed in `dv/known_issues.txt`. |
+| Address fences on other pages | An address fence marks every outstanding miss slot of its context, whatever the slot's page, and a marked slot drops an L2 hit and looks up again. Such relookups count toward the restart hold, so a stream of address fences can hold the fences of every core while translations of that context are outstanding. |
 | Reset of the tree in mid-broadcast | `dv/tree` test `tree_reset` (both seeds): after a reset of all four instances while broadcasts are in flight, the link checker reports reused tags and applies and dones out of the root's order, and broadcasts answered without being seen on the links. It is not yet known whether the checker or the tree keeps state across the reset. Listed in `dv/known_issues.txt`. |
 | L2 fill missing in early fence passes | In `dv/tb` test `fence_sweep` the first L2-hit pass of each VA fence form finds the page that another core walked 20 cycles earlier missing from the L2, so those passes test a walk instead of an L2 hit. No response is wrong. The cause is not found yet. Listed in `dv/known_issues.txt`. |
 | Address fence stream throughput | Under an address fence every cycle on the same banks, lookups wait up to 5,657 cycles (`fence_stream`), within the response bound but far above the L2-hit latency, because probes keep at least half of each bank. |
