@@ -506,7 +506,12 @@ of an ack or a done.
        carries the sender's id.
    * - ``tag``
      - 4
-     - Fence tag, unique among the origin's outstanding broadcast fences.
+     - Fence tag, unique among the origin's broadcast fences that the tree
+       has not completed for it. Below the root a fence is complete for its
+       origin when its done arrives there, and at the root when its own
+       apply is complete and every present child has acked it. The tag may be
+       taken again from the next cycle, before the core response of the
+       completed fence is valid.
    * - ``op``
      - 2
      - Fence instruction.

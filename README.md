@@ -120,7 +120,7 @@ still fails.
 
 | Issue | Reason |
 |---|---|
-| Tag reuse seen by the link checker | `dv/tree` test `bcast_random` on seed 2: the tree frees a broadcast tag when the done reaches the origin, while the link checker keeps the fence open until its core response. A new broadcast that takes the tag in the cycle of the old response is reported as a reused tag. Which tag lifetime the interface means is not settled. Listed in `dv/known_issues.txt`. |
+| Tag reuse seen by the link checker | `dv/tree` test `bcast_random` on seed 2: the tree frees a broadcast tag when the done reaches the origin, while the link checker keeps the fence open until its core response. A new broadcast that takes the tag in the cycle of the old response is reported as a reused tag. The interface frees the tag at the done, and the checker is to follow it. Listed in `dv/known_issues.txt`. |
 | Fewer credit stalls under the restart hold | `dv/tree` test `bcast_backpressure`: the hold, which miss slots looked up again twice now raise as well, holds the broadcast bursts of the no-delay phase at the core ports, so the root-to-middle link no longer runs out of request credits in that phase and its cover point fails. Listed in `dv/known_issues.txt`. |
 | Address fences on other pages | An address fence marks every outstanding miss slot of its context, whatever the slot's page, and a marked slot drops an L2 hit and looks up again. Such relookups count toward the restart hold, so a stream of address fences can hold the fences of every core while translations of that context are outstanding. |
 | Reset of the tree in mid-broadcast | `dv/tree` test `tree_reset` (both seeds): after a reset of all four instances while broadcasts are in flight, the link checker reports reused tags and applies and dones out of the root's order, and broadcasts answered without being seen on the links. It is not yet known whether the checker or the tree keeps state across the reset. Listed in `dv/known_issues.txt`. |
