@@ -331,8 +331,11 @@ the old walker is freed, so a steady stream of fences can keep the slot
 relooking forever. dkt_sdn_relookup therefore watches the L2 request port of
 every slice and counts, per miss slot, the lookups after its first one,
 leaving out its first forced walk. A slot that reaches RESTART_LIMIT
-relookups raises the hold from the next cycle until the slot is freed. The
-walker hold and the relookup hold together drive ``restart_hold`` of dkt_sdn.
+relookups raises the hold from the next cycle until the slot is freed. A slot
+that a walk result reaches while the walker hold is high keeps the hold up in
+the same way, so the hold does not fall between the end of a walk at the limit
+and the answer of its requests. The walker hold and the relookup hold together
+drive ``restart_hold`` of dkt_sdn.
 
 A walk result carries ``no_fill`` when its walker was poisoned at any time up
 to and including the cycle in which the result is loaded into the done

@@ -360,7 +360,9 @@ Take effect
    instance of the tree, a walk has been restarted ``RESTART_LIMIT`` times
    and has not ended, or a translation has been looked up again
    ``RESTART_LIMIT`` times because fences made its result stale, and has not
-   been answered. Fences already handshaken, applies of broadcast fences and
+   been answered. After a walk at the limit ends, the hold stays raised until
+   every translation that its result reached has been answered, so it rises
+   once for such a miss. Fences already handshaken, applies of broadcast fences and
    their acks go on. In the instance that raised the hold it takes effect in
    the cycle after the restart or the handshake of the L2 lookup that
    reached the limit.

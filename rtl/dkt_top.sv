@@ -370,6 +370,7 @@ module dkt_top
     .l2_req_ready_i(l2_req_ready),
     .l2_req_i      (l2_req),
     .slot_ref_i    (slot_ref),
+    .walk_bcast_i  (walk_bcast),
     .walk_hold_i   (walk_hold),
     .restart_hold_o(restart_hold)
   );

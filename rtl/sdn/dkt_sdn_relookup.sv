@@ -16,9 +16,12 @@ module dkt_sdn_relookup
   input ctx_ref_t [NUM_SLOTS-1:0] slot_ref_i,
   // verilator lint_on UNUSEDSIGNAL
 
-  // the walkers' own hold joins the one raised here
-  input  logic walk_hold_i,
-  output logic restart_hold_o
+  // walk results, and the walkers' own hold, which joins the one raised here
+  // verilator lint_off UNUSEDSIGNAL
+  input  walk_bcast_t walk_bcast_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic        walk_hold_i,
+  output logic        restart_hold_o
 );
 
   localparam int unsigned COUNT_W = $clog2(RESTART_LIMIT + 1);
@@ -30,6 +33,9 @@ module dkt_sdn_relookup
   logic [NUM_SLOTS-1:0] forced_q;
   logic [NUM_SLOTS-1:0][COUNT_W-1:0] relookups_q;
   logic [NUM_SLOTS-1:0] at_limit;
+  logic [NUM_SLOTS-1:0] reached;
+  logic [NUM_SLOTS-1:0] held_d;
+  logic [NUM_SLOTS-1:0] held_q;
   logic hold_d;
   logic hold_q;
 
@@ -75,10 +81,24 @@ module dkt_sdn_relookup
     assign at_limit[slot] = slot_busy[slot] && relookups_q[slot] == COUNT_W'(RESTART_LIMIT);
   end
 
+  // A slot reached by a walk result while a walker is at its limit keeps the hold up until it
+  // is answered. The walker hold falls when that walker is freed, and a fence let in then would
+  // send the slot back for a new walk whose count starts at zero.
+  assign reached = walk_bcast_i.valid && walk_hold_i ? walk_bcast_i.slots : '0;
+  assign held_d  = (held_q | reached) & slot_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_d;
+    end
+  end
+
   dkt_any_match #(
     .WIDTH(NUM_SLOTS)
   ) u_any (
-    .in_i (at_limit),
+    .in_i (at_limit | held_d),
     .any_o(hold_d)
   );
 

@@ -121,6 +121,7 @@ module tb_sdn;
   logic [NUM_CORES-1:0] rl_ready;
   l2_req_t [NUM_CORES-1:0] rl_req;
   ctx_ref_t [NUM_SLOTS-1:0] rl_slot_ref;
+  walk_bcast_t rl_bcast;
   logic rl_walk_hold;
   logic rl_hold;
 
@@ -129,6 +130,7 @@ module tb_sdn;
     rl_ready = '0;
     rl_req = '0;
     rl_slot_ref = '0;
+    rl_bcast = '0;
     rl_walk_hold = 1'b0;
   end
 
@@ -139,6 +141,7 @@ module tb_sdn;
     .l2_req_ready_i(rl_ready),
     .l2_req_i      (rl_req),
     .slot_ref_i    (rl_slot_ref),
+    .walk_bcast_i  (rl_bcast),
     .walk_hold_i   (rl_walk_hold),
     .restart_hold_o(rl_hold)
   );
@@ -965,20 +968,26 @@ module tb_sdn;
 
 
   // Each miss slot is allocated and freed at random and sends lookups, some of them forced
-  // walks. Its fence relookups are its lookups after the first, less its first forced walk when
-  // that was not its first lookup. The hold must follow the walkers' hold and, one cycle late,
-  // every slot that is still busy with RESTART_LIMIT relookups or more.
+  // walks, and walk results reach random slots. Its fence relookups are its lookups after the
+  // first, less its first forced walk when that was not its first lookup. The hold must follow
+  // the walkers' hold and, one cycle late, every slot that is still busy with RESTART_LIMIT
+  // relookups or more, or that a walk result reached while the walkers' hold was high.
   task automatic test_relookup();
     int total[NUM_SLOTS];
     int forces[NUM_SLOTS];
     bit first_forced[NUM_SLOTS];
+    bit held[NUM_SLOTS];
     bit expected;
+    bit by_results;
+    int result_holds;
     int relookup_holds;
     int forced_holds;
     int rises;
     int resets;
 
     relookup_holds = 0;
+    result_holds = 0;
+    by_results = 1'b0;
     forced_holds = 0;
     rises = 0;
     resets = 0;
@@ -1007,6 +1016,7 @@ module tb_sdn;
              ));
       end
       if (expected && !rl_walk_hold) relookup_holds++;
+      if (by_results && !rl_walk_hold) result_holds++;
 
       // reset now and then, which clears every count
       if (step % 9000 == 8999) begin
@@ -1022,8 +1032,11 @@ module tb_sdn;
           total[slot] = 0;
           forces[slot] = 0;
           first_forced[slot] = 1'b0;
+          held[slot] = 1'b0;
           rl_slot_ref[slot] = '0;
         end
+        by_results = 1'b0;
+        rl_bcast = '0;
         rl_valid = '0;
         rl_walk_hold = 1'b0;
         continue;
@@ -1037,7 +1050,15 @@ module tb_sdn;
           total[slot] = 0;
           forces[slot] = 0;
           first_forced[slot] = 1'b0;
+          held[slot] = 1'b0;
         end
+      end
+      rl_bcast = '0;
+      if (chance(60)) begin
+        rl_bcast.valid = 1'b1;
+        for (int slot = 0; slot < NUM_SLOTS; slot++)
+        if (rl_slot_ref[slot].valid && chance(300))
+          rl_bcast.slots[slot/L1_SLOTS][slot%L1_SLOTS] = 1'b1;
       end
       for (int core = 0; core < NUM_CORES; core++) begin
         int busy[$];
@@ -1055,7 +1076,8 @@ module tb_sdn;
       end
 
       // hold after this cycle's edge, from the counts before this cycle's lookups
-      hold_next = 1'b0;
+      hold_next  = 1'b0;
+      by_results = 1'b0;
       foreach (total[slot]) begin
         int relookups;
         relookups = total[slot] - 1 - (!first_forced[slot] && forces[slot] > 0 ? 1 : 0);
@@ -1063,7 +1085,12 @@ module tb_sdn;
           hold_next = 1'b1;
           if (forces[slot] > 0) forced_holds++;
         end
+        if (rl_bcast.valid && rl_bcast.slots[slot/L1_SLOTS][slot%L1_SLOTS] && rl_walk_hold)
+          held[slot] = 1'b1;
+        held[slot] &= rl_slot_ref[slot].valid;
+        if (held[slot]) by_results = 1'b1;
       end
+      if (by_results) hold_next = 1'b1;
       if (hold_next && !expected) rises++;
       expected = hold_next;
 
@@ -1079,11 +1106,12 @@ module tb_sdn;
     end
 
     $display(
-        "relookup holds: %0d rises, %0d cycles without the walk hold, %0d with a forced walk, %0d resets",
-        rises, relookup_holds, forced_holds, resets);
+        "relookup holds: %0d rises, %0d cycles without the walk hold, %0d with a forced walk, %0d kept by walk results, %0d resets",
+        rises, relookup_holds, forced_holds, result_holds, resets);
     if (rises < 20) fail("too few relookup holds raised");
     if (relookup_holds == 0) fail("no relookup hold apart from the walk hold");
     if (forced_holds == 0) fail("no relookup hold of a slot with a forced walk");
+    if (result_holds == 0) fail("no hold kept by a slot that a walk result reached");
     if (resets == 0) fail("no reset");
   endtask
 
