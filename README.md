@@ -108,6 +108,11 @@ of four instances two hops deep (root, two children, one grandchild).
 | Context fence take-effect in the tree | at most 2 cycles | 2 | `bcast_local_effect` |
 | Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound grown by the restart limit (19,264 to 31,936 cycles) | 1,013 to 1,627 | `restart_limit` |
 
+The `restart_limit` figures, and the `bcast_random` and `bcast_backpressure`
+known issues below, were measured before the hold was kept up after a walk at
+the restart limit until its requests are answered. `dv/tree` has not been run
+since that change.
+
 Synthesis (`make synth`) has not completed on the whole block, so there is
 no cell count, area or slack yet. See known issues.
 
