@@ -354,12 +354,18 @@ Take effect
 
    A fence handshake needs room in the fence unit: at most 16 applied fences
    may wait for their completion, and a broadcast fence needs one of its
-   instance's 16 broadcast tags. While ``restart_hold`` (a walk of any
-   instance of the tree has been restarted ``RESTART_LIMIT`` times and has
-   not ended) is raised, every new fence of every core is held at its
-   request port, whether it covers that walk or not. Fences already
-   handshaken, applies of broadcast fences and their acks go on. In the
-   instance whose walker raised the hold it takes effect in the same cycle.
+   instance's 16 broadcast tags. While ``restart_hold`` is raised, every new
+   fence of every core is held at its request port, whether it covers the
+   request that raised the hold or not. The hold is raised while, in any
+   instance of the tree, a walk has been restarted ``RESTART_LIMIT`` times
+   and has not ended, or a translation has been looked up again
+   ``RESTART_LIMIT`` times because fences made its result stale, and has not
+   been answered. After a walk at the limit ends, the hold stays raised until
+   every translation that its result reached has been answered, so it rises
+   once for such a miss. Fences already handshaken, applies of broadcast fences and
+   their acks go on. In the instance that raised the hold it takes effect in
+   the cycle after the restart or the handshake of the L2 lookup that
+   reached the limit.
    In the other instances it takes effect within 4 cycles per link hop plus
    the time that each hop waits for a response-class credit, which is 16
    cycles in a tree two hops deep with credits returned at once.
@@ -502,7 +508,12 @@ of an ack or a done.
        carries the sender's id.
    * - ``tag``
      - 4
-     - Fence tag, unique among the origin's outstanding broadcast fences.
+     - Fence tag, unique among the origin's broadcast fences that the tree
+       has not completed for it. Below the root a fence is complete for its
+       origin when its done arrives there, and at the root when its own
+       apply is complete and every present child has acked it. The tag may be
+       taken again from the next cycle, before the core response of the
+       completed fence is valid.
    * - ``op``
      - 2
      - Fence instruction.

@@ -36,7 +36,9 @@ by a shootdown tree.
   is answered only once every response formed before it has been accepted.
 - Broadcast fences over the shootdown tree: one up-link and two down-links of
   96-bit flits with two credit classes, root ordering, in-order acks, and a
-  hold of new fences while a walk has been restarted twice by fences.
+  hold of new fences while a walk has been restarted twice by fences or a
+  translation has been looked up again twice because fences made its result
+  stale.
 - AXI4 64-bit read master with 16 IDs, one per walker.
 
 What is not yet done or not yet measured is listed under known issues below.
@@ -110,6 +112,12 @@ of four instances two hops deep (root, two children, one grandchild).
 | Broadcast fence, origin handshake to its response, all 16 walkers of every instance busy, every form from every instance | at most 64 cycles | 18 to 25 | `bcast_walkers_busy` |
 | Broadcast fence take-effect in its own instance, at a leaf, the middle node and the root | at most 2 cycles | 2, 2, 2 | `bcast_local_effect` |
 | Context fence take-effect in the tree | at most 2 cycles | 2 | `bcast_local_effect` |
+| Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound grown by the restart limit (19,264 to 31,936 cycles) | 1,013 to 1,627 | `restart_limit` |
+
+The `restart_limit` figures, and the `bcast_random` and `bcast_backpressure`
+known issues below, were measured before the hold was kept up after a walk at
+the restart limit until its requests are answered. `dv/tree` has not been run
+since that change.
 
 Synthesis (`make synth`) has not completed on the whole block, so there is
 no cell count, area or slack for dkt_top yet. The units below were each
@@ -146,13 +154,13 @@ still fails.
 
 | Issue | Reason |
 |---|---|
-| Late answers under random broadcasts | `dv/tree` test `bcast_random` on seeds 1 and 3 (12,000 requests) answers translations accepted in the first cycles of the run more than 10,000 cycles later, while about 240 fences, two thirds of them broadcast, are issued early in the run. The interface grows the bound by one walk for every covering fence, and the tree now checks that grown bound, but the runs have not been repeated with it, so it is not known yet whether these answers are late. Listed in `dv/known_issues.txt`. Seed 2 passes on 6,000 requests. |
-| Restart limit not effective at the top level | `dv/tree` test `restart_limit`: under a local fence stream the hold falls when the walk that raised it ends, a fence waiting at its port then takes effect before the result is on the core port, the miss is walked again with a new restart count, and the hold rises over a hundred times in one run while the miss is not answered. Under the broadcast stream instance 3 then stops answering with no read outstanding. The second plan review's case 6 is therefore not closed at the top level, although `dv/unit/walk restart_limit` and `dv/unit/sdn hold` pass. Listed in `dv/known_issues.txt`. |
-| Address fence stream throughput | Under an address fence every cycle on the same banks, lookups wait up to 5,657 cycles (`fence_stream`), within the response bound but far above the L2-hit latency, because probes keep at least half of each bank. |
 | Whole-block timing not measured | `make synth` runs the ASAP7 flow, but its technology mapping did not finish on the whole block in the time available (ABC ran for over 45 minutes on dkt_ctx alone, and for 46 minutes on dkt_l2 alone without finishing). dkt_l1 is eight slices of about 76,500 cells and dkt_l2 holds four banks of about 57,000 cells, so both are timed by unit (see the measured results). Those figures come from synthesis before placement, with no wire load and with high-fanout nets unbuffered: the worst path of dkt_l2_bank ends in one gate driving the set address of the eight way RAMs and a register (17 loads, 530 ps). Paths between units are estimated from unit segments only. Layout and the gate-level check have not been run. |
+| Fewer credit stalls under the restart hold | `dv/tree` test `bcast_backpressure`: the hold, which miss slots looked up again twice now raise as well, holds the broadcast bursts of the no-delay phase at the core ports, so the root-to-middle link no longer runs out of request credits in that phase and its cover point fails. Listed in `dv/known_issues.txt`. |
+| Address fences on other pages | An address fence marks every outstanding miss slot of its context, whatever the slot's page, and a marked slot drops an L2 hit and looks up again. Such relookups count toward the restart hold, so a stream of address fences can hold the fences of every core while translations of that context are outstanding. |
+| Address fence stream throughput | Under an address fence every cycle on the same banks, lookups wait up to 5,657 cycles (`fence_stream`), within the response bound but far above the L2-hit latency, because probes keep at least half of each bank. This figure was measured before miss slots looked up again raised the restart hold, and `fence_stream` and the other `dv/tb` fence tests have not been run since. |
 | Coverage outside CI | `make coverage` measures 96.2% of lines and 93.3% of branches of `rtl/` (ctx 84.6% and 83.3%, sdn 93.5% and 80.4%) on a subset of the `dv/tb` tests, run once by hand. It is not part of CI because its build and runs add about ten minutes, and it leaves out the unit, tree and long top-level tests. The context and VMID eviction paths of dkt_ctx are not reached by those tests. |
 | Mutants | 24 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M15 (named `fence_split`) and M27 (named `fence_sweep`) are not enabled yet, M14 and M30 have no test that kills them, and M19 is believed equivalent (the value it changes is not read in the cycle where it differs) but not proved, with both waivers used. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
-| Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, every new fence is held at every core port, not only the fences that cover that walk. |
+| Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
 | L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. No test checks that case on its own. |
