@@ -234,6 +234,7 @@ module tb_ctx;
   int stat_advances;
   int stat_sweeps;
   int exact_latency_checks;
+  int evict_blocked_count;
 
   // scrub monitor
   logic scrub_active;
@@ -1113,6 +1114,11 @@ module tb_ctx;
     drive();
     #1;
     cycle++;
+
+    // Blocked evictions are read from the design only to show that a test's
+    // note timing reached them. The model checks every result.
+    if (u_ctx.evict_blocked) evict_blocked_count++;
+
     if (m_urgent_known) begin
       if (m_urgent_expect && !ctx_urgent) fail("scrub urgent low while a window is half used");
       if (ctx_urgent && !m_urgent_expect && resolves.size() == 0)
@@ -1813,6 +1819,129 @@ module tb_ctx;
     end
   endtask
 
+  task automatic pin_ref(int index, ctx_bind_t bind_in);
+    refs[index] = '{valid: 1'b1, vmid_idx: bind_in.vmid_idx, ctx_idx: bind_in.ctx_idx};
+  endtask
+
+  // The only unpinned vmid sits on its floor with its used bit clear, so it
+  // is the victim, and a fill note around the eviction makes the advance hit
+  // the floor after the victim was chosen.
+  task automatic evict_vmid_round(int offset);
+    ctx_bind_t victim;
+    ctx_bind_t other;
+    ctx_key_t victim_key;
+    ctx_key_t key;
+    logic blocked;
+    apply_reset(2);
+    ready_mode = READY_LOW;
+    victim_key = make_key(1'b1, MODE_SV39, 1, 44'h100, MODE_SV39, 1, 44'h200);
+    resolve_one(0, victim_key, victim);
+
+    for (int round = 0; round < 255; round++) begin
+      note_for(victim, 1'b0, SIZE_4K);
+      step();
+      fence_alone(fence_for(FENCE_VS_EPOCH, victim_key, 1'b1, '0), blocked);
+      if (blocked) fail($sformatf("vs advance %0d blocked early", round));
+    end
+    run(1);
+    if (ctx_state.vs_epoch[victim.vmid_idx] != 8'd255) fail("victim vs epoch not at 255");
+
+    for (int vm = 0; vm < VMID_ENTRIES - 1; vm++) begin
+      key = make_key(1'b1, MODE_SV39, 2 + vm, PPN_W'(44'h300 + vm), MODE_SV39, 1, 44'h400);
+      resolve_one(vm % NUM_CORES, key, other);
+      pin_ref(NUM_CUR_REFS + vm, other);
+    end
+    if (m_vmid_valid != '1) fail("vmid table not full");
+    if (pinned_vmid(int'(victim.vmid_idx))) fail("victim vmid still pinned");
+
+    request_resolve(2, make_key(1'b1, MODE_SV39, 100, 44'h500, MODE_SV39, 1, 44'h600));
+    run(offset);
+    note_for(victim, 1'b0, SIZE_4K);
+    run(40);
+    ready_mode = READY_RANDOM;
+    wait_resolves(RESOLVE_BOUND);
+  endtask
+
+  // The same for a context: the victim is the one context of its vmid whose
+  // used bit is clear, and every other context is pinned or used on its floor.
+  task automatic evict_ctx_round(int offset);
+    ctx_bind_t spare[$];
+    ctx_bind_t pinned[$];
+    ctx_bind_t other;
+    ctx_key_t spare_key;
+    ctx_key_t key;
+    logic blocked;
+    apply_reset(2);
+    ready_mode = READY_LOW;
+    spare.delete();
+    for (int space = 0; space < CTX_ENTRIES - NUM_REF; space++) begin
+      key = make_key(1'b1, MODE_SV39, 7, 44'h700, MODE_SV39, space, 44'h800);
+      resolve_one(space % NUM_CORES, key, other);
+      spare.push_back(other);
+    end
+    pinned.delete();
+    for (int space = 0; space < NUM_REF; space++) begin
+      key = make_key(1'b1, MODE_SV48, 9, 44'h900, MODE_SV48, space, 44'ha00);
+      resolve_one(space % NUM_CORES, key, other);
+      pinned.push_back(other);
+    end
+    if (m_ctx_valid != '1) fail("context table not full");
+
+    // the current-context registers take their last bind first
+    run(2);
+    foreach (pinned[i]) pin_ref(i, pinned[i]);
+
+    spare_key = make_key(1'b1, MODE_SV39, 7, 44'h700, MODE_SV39, 0, 44'h800);
+    for (int round = 0; round < 255; round++) begin
+      foreach (spare[i]) begin
+        note_for(spare[i], 1'b0, SIZE_4K);
+        step();
+      end
+      fence_alone(fence_for(FENCE_CTX_EPOCH, spare_key, 1'b1, '0), blocked);
+      if (blocked) fail($sformatf("context advance %0d blocked early", round));
+    end
+    run(1);
+    foreach (spare[i]) begin
+      if (ctx_state.ctx_epoch[spare[i].ctx_idx] != 8'd255) fail("spare context not at 255");
+      if (i > 0) begin
+        note_for(spare[i], 1'b0, SIZE_4K);
+        step();
+      end
+    end
+    if (pinned_ctx(int'(spare[0].ctx_idx))) fail("victim context still pinned");
+
+    request_resolve(5, make_key(1'b1, MODE_SV48, 9, 44'h900, MODE_SV48, 999, 44'ha00));
+    run(offset);
+    note_for(spare[0], 1'b0, SIZE_4K);
+    run(40);
+    ready_mode = READY_RANDOM;
+    wait_resolves(RESOLVE_BOUND);
+  endtask
+
+  task automatic test_evict_blocked();
+    int vmid_blocked;
+    int earlier;
+    ref_churn = 0;
+    for (int offset = 2; offset < 6; offset++) begin
+      earlier = evict_blocked_count;
+      evict_vmid_round(offset);
+      $display("vmid eviction, note after %0d cycles: %0d blocked", offset,
+               evict_blocked_count - earlier);
+    end
+    vmid_blocked = evict_blocked_count;
+    for (int offset = 2; offset < 6; offset++) begin
+      earlier = evict_blocked_count;
+      evict_ctx_round(offset);
+      $display("context eviction, note after %0d cycles: %0d blocked", offset,
+               evict_blocked_count - earlier);
+    end
+    $display("blocked evictions: %0d vmid, %0d context", vmid_blocked,
+             evict_blocked_count - vmid_blocked);
+    if (vmid_blocked == 0) fail("no vmid eviction met its floor");
+    if (evict_blocked_count == vmid_blocked) fail("no context eviction met its floor");
+    if (stat_vmid_evictions < 4 || stat_ctx_evictions < 4) fail("an eviction did not complete");
+  endtask
+
   task automatic test_scrub();
     pool_vms = 4;
     pool_spaces = 4;
@@ -1860,6 +1989,7 @@ module tb_ctx;
       "starved": test_starved();
       "reset_traffic": test_reset_traffic();
       "scrub": test_scrub();
+      "evict_blocked": test_evict_blocked();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     run(10);
