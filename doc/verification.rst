@@ -571,7 +571,104 @@ line is left out, and the script prints each exclusion with its reason.
        return after the return statement, so the arm reads zero even when it
        is taken. The function block counts its calls.
 
-RESULTS_PLACEHOLDER
+Results
+~~~~~~~
+
+The figures below are merged by ``scripts/coverage --report-only`` from the
+runs of the selection above except epoch_wrap and dv/unit/walk restart,
+whose builds or runs had not finished. The unit runs come from one
+``make coverage`` build of each unit folder. The dv/tb runs come from two
+coverage builds of the same sources, because the top-level build could not
+be repeated in the time available: the earlier subset at the default
+optimization, and same_page, asid_zero and reset_walks at ``-O0``. The two
+cover points that the missing runs check (four epoch wraps, a poison at each
+walk step) are therefore not hit in this merge, and the target reports them
+as not met.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Share
+     - Branches
+     - Share
+   * - ctx
+     - 143 of 143
+     - 100%
+     - 90 of 90
+     - 100%
+   * - dkt_top
+     - 17 of 17
+     - 100%
+     - 15 of 16
+     - 93.8%
+   * - l1
+     - 110 of 110
+     - 100%
+     - 148 of 148
+     - 100%
+   * - l2
+     - 268 of 268
+     - 100%
+     - 121 of 124
+     - 97.6%
+   * - lib
+     - 42 of 42
+     - 100%
+     - 30 of 30
+     - 100%
+   * - pte
+     - 13 of 13
+     - 100%
+     - 6 of 6
+     - 100%
+   * - scrub
+     - 15 of 15
+     - 100%
+     - 14 of 14
+     - 100%
+   * - sdn
+     - 139 of 139
+     - 100%
+     - 102 of 102
+     - 100%
+   * - walk
+     - 277 of 285
+     - 97.2%
+     - 78 of 80
+     - 97.5%
+   * - wc
+     - 183 of 183
+     - 100%
+     - 117 of 120
+     - 97.5%
+   * - wsched
+     - 56 of 56
+     - 100%
+     - 42 of 42
+     - 100%
+   * - Total
+     - 1,263 of 1,271
+     - 99.4%
+     - 763 of 772
+     - 98.8%
+
+All four cover properties of dkt_wsched are reached. Before the unit
+testbenches were included, the same top-level subset without same_page,
+asid_zero and reset_walks gave 96.2% of lines and 93.3% of branches, with
+ctx at 84.6% and 83.3% and sdn at 93.5% and 80.4%. The unit runs of dv/unit/ctx and
+dv/unit/sdn alone cover both units in full.
+
+The points still missed are listed in ``coverage/missed.txt`` and are not
+excluded. They are the saturation arms of the age counters of the L2 bank
+and G-TLB arbiters, the R-stall count of dkt_top (R ready was never low
+while a read was open), the last fallback of the 1G array's victim choice,
+the hold arm of the walker's done register, and three arms of the walker
+step: a G-stage-only walk whose GPA is beyond the x4 range, a walk in an
+identity context (which the slices answer themselves), and a G-TLB hit that
+denies the implicit access to a VS table. dv/unit/walk runs only restart
+here, so what the walker's own tests reach of these arms is not measured.
 
 Cover points
 ------------
