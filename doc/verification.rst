@@ -574,16 +574,14 @@ line is left out, and the script prints each exclusion with its reason.
 Results
 ~~~~~~~
 
-The figures below are merged by ``scripts/coverage --report-only`` from the
-runs of the selection above except epoch_wrap and dv/unit/walk restart,
-whose builds or runs had not finished. The unit runs come from one
-``make coverage`` build of each unit folder. The dv/tb runs come from two
-coverage builds of the same sources, because the top-level build could not
-be repeated in the time available: the earlier subset at the default
-optimization, and same_page, asid_zero and reset_walks at ``-O0``. The two
-cover points that the missing runs check (four epoch wraps, a poison at each
-walk step) are therefore not hit in this merge, and the target reports them
-as not met.
+The figures below are merged by ``scripts/coverage --report-only`` from
+every run of the selection above, 95 runs in all, and the target reports
+them as met. They come from several coverage builds of the same sources,
+because the top-level build could not be repeated in the time available:
+one build of each unit folder, the dv/tb subset without same_page,
+asid_zero, reset_walks and epoch_wrap at the default optimization, and those
+four at ``-O0``. A single ``make coverage`` run of the whole selection has
+not completed yet.
 
 .. list-table::
    :header-rows: 1
@@ -636,8 +634,8 @@ as not met.
    * - walk
      - 277 of 285
      - 97.2%
-     - 78 of 80
-     - 97.5%
+     - 79 of 80
+     - 98.8%
    * - wc
      - 183 of 183
      - 100%
@@ -651,24 +649,64 @@ as not met.
    * - Total
      - 1,263 of 1,271
      - 99.4%
-     - 763 of 772
-     - 98.8%
+     - 764 of 772
+     - 99.0%
 
-All four cover properties of dkt_wsched are reached. Before the unit
-testbenches were included, the same top-level subset without same_page,
-asid_zero and reset_walks gave 96.2% of lines and 93.3% of branches, with
-ctx at 84.6% and 83.3% and sdn at 93.5% and 80.4%. The unit runs of dv/unit/ctx and
+All four cover properties of dkt_wsched are reached, and every cover point
+of this plan is hit. Before the unit testbenches were included, the
+top-level subset alone gave 96.2% of lines and 93.3% of branches, with ctx at
+84.6% and 83.3% and sdn at 93.5% and 80.4%. The runs of dv/unit/ctx and
 dv/unit/sdn alone cover both units in full.
 
 The points still missed are listed in ``coverage/missed.txt`` and are not
 excluded. They are the saturation arms of the age counters of the L2 bank
 and G-TLB arbiters, the R-stall count of dkt_top (R ready was never low
 while a read was open), the last fallback of the 1G array's victim choice,
-the hold arm of the walker's done register, and three arms of the walker
-step: a G-stage-only walk whose GPA is beyond the x4 range, a walk in an
-identity context (which the slices answer themselves), and a G-TLB hit that
-denies the implicit access to a VS table. dv/unit/walk runs only restart
-here, so what the walker's own tests reach of these arms is not measured.
+and three arms of the walker step: a G-stage-only walk whose GPA is beyond
+the x4 range, a walk in an identity context (which the slices answer
+themselves), and a G-TLB hit that denies the implicit access to a VS table.
+dv/unit/walk runs only restart here, so what the walker's other unit tests
+reach of these arms is not measured.
+
+Run time
+~~~~~~~~
+
+The target does not fit ten minutes on this machine yet. The times below
+were measured while other builds kept the eight cores loaded (load average
+14 to 24).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Step
+     - Jobs
+     - Time
+   * - dv/unit/walk coverage build, nearly all of it Verilator's own phase
+     - 2
+     - 1,521 s
+   * - dv/tb coverage build at the default optimization
+     - 2
+     - 740 s
+   * - Unit coverage builds at ``-O0`` (ctx, sdn, wc, wsched, lib)
+     - 2 each
+     - 176, 115, 103, 84 and 67 s
+   * - Unit folders without walk, builds and all runs
+     - 2
+     - 793 s
+   * - epoch_wrap seed 1 on the ``-O0`` build
+     - 1
+     - 1,123 s
+   * - reset_walks, asid_zero and same_page on the ``-O0`` build
+     - 1 each
+     - 267, 110 and 33 s
+   * - Longest other dv/tb run at the default optimization (fence_burst)
+     - 1
+     - about 100 s
+
+The walker testbench's build sets the pace, and the dv/tb build with
+epoch_wrap after it comes next. epoch_wrap has not been timed on a build at
+the default optimization.
 
 Cover points
 ------------
