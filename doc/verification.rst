@@ -694,19 +694,18 @@ were measured while other builds kept the eight cores loaded (load average
    * - Unit folders without walk, builds and all runs
      - 2
      - 793 s
-   * - epoch_wrap seed 1 on the ``-O0`` build
+   * - epoch_wrap seed 1, at the default optimization and at ``-O0``
      - 1
-     - 1,123 s
-   * - reset_walks, asid_zero and same_page on the ``-O0`` build
+     - 96 s and 1,123 s
+   * - reset_walks, asid_zero and same_page at ``-O0``
      - 1 each
      - 267, 110 and 33 s
-   * - Longest other dv/tb run at the default optimization (fence_burst)
+   * - fence_burst, the longest other dv/tb run, at the default optimization
      - 1
      - about 100 s
 
-The walker testbench's build sets the pace, and the dv/tb build with
-epoch_wrap after it comes next. epoch_wrap has not been timed on a build at
-the default optimization.
+The walker testbench's build sets the pace. Without it, the dv/tb build and
+about two minutes of top-level runs after it take about 15 minutes here.
 
 Cover points
 ------------
