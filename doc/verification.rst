@@ -132,7 +132,13 @@ that started before the fence is found whether or not the tables changed.
    * - fence_sweep
      - An address fence and a context fence handshaken in every cycle of an
        L2-hit refill and around the last read of a walk, then the next access
-       must read the leaf from memory and see the new tables.
+       must read the leaf from memory and see the new tables. The L2-hit
+       passes use a page walked by another core 20 cycles before, and an
+       unfenced pass of each form must hit. A fence handshaken before the
+       hit has reached the core may remove the page first, and that access
+       then walks, which the interface allows. From 8 cycles after the
+       request (the L2-hit limit) the access must hit, and each form must
+       have a pass that hits with its fence handshaken before the answer.
    * - fence_burst
      - 512 hfence.gvma gpa on one VMID, each after a fill that sets the used
        bit, with hfence.gvma vmid on another VMID every eighth fence and L2
@@ -166,6 +172,43 @@ that started before the fence is found whether or not the tables changed.
        bit on every core, and a leaf change (VS, host or G) every 40 requests,
        each followed by a fence that covers it before the next change. 20,000
        requests on two seeds and 100,000 on a third.
+   * - fence_fill_race
+     - Sixteen fence forms (every hfence.gvma and hfence.vvma operand form,
+       sfence.vma in two forms with V set and four with V clear, and two
+       broadcast forms), each handshaken in every cycle from 2 cycles before the walk
+       reads the changed leaf to 32 cycles after the walk is answered, which
+       covers the last reads, the answer and the fills. hfence.gvma changes
+       the G leaf, every other form the VS or host leaf. The leaf changes
+       once the walker has read it, or just before the fence when the fence
+       comes first. Each pass starts with the form itself, so a context form
+       leaves the walk's own fill as the only one carrying the current epoch,
+       and every form is swept once more with a neighbour page looked up
+       first. For the context forms that neighbour walks, which sets the used
+       bit and warms the walk caches, so the second sweep reads only the
+       leaves. The address forms leave the neighbour in the L2, so its lookup
+       does not walk and their second sweep repeats the cold walk.
+       An unfenced pass must find the page in the L2 for a lookup
+       handshaken 24 cycles after the answer. The next access on the walking
+       core must read the changed leaf, unless a walk read it two or more
+       cycles after the fence, and must see the new tables. Eight runs take
+       two forms each.
+   * - fence_x0_all_cores
+     - All eight cores, each with its own VM and host context, send a fence
+       with x0 as rs1 or rs2 in the same cycle with four lookups of the
+       changed page behind it: first all cores the same form, for 14 forms
+       (hfence.gvma and hfence.vvma with x0, sfence.vma with V set and clear,
+       and two broadcast forms), then every core a different form. Context
+       forms must take effect from t+2 of their own handshake, and the model
+       binds each change from the first fence that covers it, whichever core
+       sent it.
+   * - fence_reset
+     - Cold walks on every core with reads outstanding, then a fence of every
+       core (context, address and broadcast forms) over a changed leaf with
+       lookups behind it. Reset is asserted inside cycle t+1 to t+12 of the
+       first fence handshake. Every core offers a fence and a translation from
+       the first cycle after reset (even cores the fence first). Ready must
+       stay low in that cycle, every request must be answered, and each
+       translation must read its changed leaf and see the current tables.
 
 Random traffic
 --------------
@@ -306,11 +349,15 @@ A monitor on each link direction checks the following:
   that class is consumed on arrival.
 * Every hold message changes the level last sent on its link direction.
 
-A checker across the links follows every broadcast fence by origin and tag:
+A checker across the links follows every broadcast fence from its first
+flit to its last done:
 
 * The request that leaves the origin carries the fence of one of its cores,
-  with the operand flags, the VMID of ``hgatp``, rs2 and the fenced page, and
-  a tag that no outstanding fence of that origin uses.
+  with the operand flags, the VMID of ``hgatp``, rs2 and the fenced page. Its
+  tag must be free at the origin. Below the root a tag is free once the done
+  of the fence that last used it has reached the origin, and at the root once
+  both children have acked that fence, because those are the points at which
+  the origin may answer.
 * A middle node forwards a request only after it arrived, and the root sends
   an apply only after the request reached it. Every link carries the applies
   in the order in which the root first sent them.
@@ -322,6 +369,28 @@ A checker across the links follows every broadcast fence by origin and tag:
   every link carried the apply and its ack, and, below the root, after the done
   reached it. Dones follow the root order on every link, and by the end of a
   test every link has carried the done of every answered fence.
+
+The root may give a tag to a new fence while the dones of the fence that
+last used it are still on their way down. A flit is therefore matched to the
+oldest fence of its origin and tag that still waits for that flit on that
+link, never by origin and tag alone. A reset of the tree drops every fence,
+tag, credit count and hold level that the checker holds, as the reset rule of
+the interface requires of the instances.
+
+Each instance checks the response bound of the interface for every request
+it has accepted. The bound grows by one walk time for every fence that takes
+effect in that instance while the request is outstanding and matches its
+context: its own fences from their handshake, and the applies of other
+instances from the cycle they reach it (at the root, from the cycle it sends
+them). The page of an address fence and the global bit are not compared, and
+a fence is counted even while the request is queued rather than walked, so
+the count can only be larger than the one that the interface names. A
+request past the bound is reported with its instance, and the report lists
+every request that waited longer than the bound without growth, with its
+covering fences and the cycle of the last one.
+
+A tree run shows up to 10,000 error lines, so that a known issue is matched
+against every error that the run found.
 
 The scoreboards check translations against the model. A context fence binds
 its own instance for requests handshaken two or more cycles after it, and
@@ -375,10 +444,16 @@ answer on. The model decides which table changes a fence covers.
      - A cold walk on 40-cycle memory while another core fences its context
        every 30 cycles, locally in the walking instance or at the root, and as
        broadcasts from another instance. Broadcast address fences from two
-       instances on a page that a third keeps missing. The miss must be
-       answered within the response bound grown by RESTART_LIMIT walks (and
-       one walk for each broadcast that can be in flight elsewhere), and a
-       restart hold must cross the links.
+       instances on a page that a third keeps missing. A core of a bystander
+       instance fences another VM every 50 cycles. The restart hold must
+       cross the links, and no fence of any core may be handshaken while it
+       is raised. That span starts when the hold leaves the walking instance
+       on its link, or 16 cycles later in the other instances, and ends 4
+       cycles before its fall leaves the walking instance. The walk that
+       raised the hold answers its requests when it ends, so the hold must not
+       rise a second time before the miss is answered. The miss is checked
+       against the grown bound. Restart counts are not seen at the ports, so
+       the cycle in which the hold rises is not checked.
    * - tree_reset
      - Random traffic with broadcasts, reset of all four instances while an
        apply is on its way down, and a broadcast fence and a translation
@@ -735,5 +810,15 @@ Not yet run
 
 Layout and the gate-level check have not been run, and synthesis of the
 whole block has not completed. ``make coverage`` leaves out the
-four-instance testbench and the long top-level lines listed above. The
-README's known issues list names every test that fails and why.
+four-instance testbench and the long top-level lines listed above.
+
+The four-instance tests have not been run since the link checker began to
+match each flit to the fence that waits for it and the tree began to check
+the grown response bound. The new matching was replayed outside the tree on
+the flit sequences that tree_reset reported (a root tag taken again while
+the dones of its last fence were still on their way down, a leaf tag taken
+again in the cycle in which its fence was answered), which it accepts, and
+on a tag taken early at a leaf and at the root and a done sent twice, which
+it reports.
+
+The README's known issues list names every test that fails and why.
