@@ -593,8 +593,8 @@ three times slower without it.
        20,000-request line, reset, fence_random (seed 1), smoke, modes,
        corners, merge, same_page, asid_zero (seed 1), l1_hit_rate,
        l2_hit_latency, walk_reads, and the fence tests fence_take_effect,
-       fence_all_cores, fence_split, fence_poison, fence_corners and
-       fence_stream.
+       fence_sweep, fence_all_cores, fence_split, fence_poison,
+       fence_corners and fence_stream.
 
 The following are left out for their run or build time, and ``make test``
 still runs all of them: the 200,000-request random line, the
@@ -602,8 +602,9 @@ still runs all of them: the 200,000-request random line, the
 epoch_wrap, reset_walks and fence_random, the tests of dv/unit/walk other
 than restart, and the four-instance testbench (dv/tree), whose build alone
 takes longer than the whole target. The tree ports of dkt_sdn are covered in
-full by dv/unit/sdn. fence_sweep is left out because it is a known issue and
-stops on its own errors, so it would add no data.
+full by dv/unit/sdn. The newer top-level tests fence_fill_race,
+fence_x0_all_cores and fence_reset have not been timed on a coverage build
+and are not selected yet.
 
 Verilator places a line point on each block of procedural code (always
 blocks, functions, case arms) and a branch point on each arm of an if or a
@@ -650,13 +651,15 @@ Results
 ~~~~~~~
 
 The figures below are merged by ``scripts/coverage --report-only`` from
-every run of the selection above, 95 runs in all, and the target reports
-them as met. They come from several coverage builds of the same sources,
+every run of the selection above but fence_sweep, 95 runs in all, and the
+target reported them as met. They come from several coverage builds of the same sources,
 because the top-level build could not be repeated in the time available:
 one build of each unit folder, the dv/tb subset without same_page,
 asid_zero, reset_walks and epoch_wrap at the default optimization, and those
-four at ``-O0``. A single ``make coverage`` run of the whole selection has
-not completed yet.
+four at ``-O0``. fence_sweep, then a known issue, was not among them. The
+sources were those before the latest changes to the L2 bank and the fence
+tests, so the figures must be measured again, and a single ``make coverage``
+run of the whole selection has not completed yet.
 
 .. list-table::
    :header-rows: 1
