@@ -659,7 +659,9 @@ asid_zero, reset_walks and epoch_wrap at the default optimization, and those
 four at ``-O0``. fence_sweep, then a known issue, was not among them. The
 sources were those before the latest changes to the L2 bank and the fence
 tests, so the figures must be measured again, and a single ``make coverage``
-run of the whole selection has not completed yet.
+run of the whole selection has not completed yet. The 70 unit runs were
+repeated on the current sources, and ctx and sdn stay at 100% of lines and
+branches.
 
 .. list-table::
    :header-rows: 1
