@@ -41,31 +41,37 @@ package dkt_gtlb_pkg;
   } gtlb_op_e;
 
   typedef enum logic [1:0] {
-    FILL_IDLE = 2'd0,
-    FILL_READ = 2'd1,
+    FILL_IDLE  = 2'd0,
+    FILL_READ  = 2'd1,
     FILL_CHECK = 2'd2,
     FILL_WRITE = 2'd3
   } fill_state_e;
 
-  // low bits of a page number that select the 4k page inside a g leaf
-  function automatic int unsigned size_shift(logic [1:0] size);
-    unique case (size)
-      2'd0: return 0;
-      2'd1: return 4;
-      2'd2: return 9;
-      default: return 18;
-    endcase
-  endfunction
+  // Every helper below selects among four constant shifts, because a shift by a variable amount
+  // builds a barrel shifter on each of its many instances.
+  localparam int unsigned SHIFT_64K = 4;
+  localparam int unsigned SHIFT_2M = 9;
+  localparam int unsigned SHIFT_1G = 18;
 
   function automatic logic [GPPN_W-1:0] g_size_mask(logic [1:0] size);
-    return {GPPN_W{1'b1}} << size_shift(size);
+    unique case (size)
+      2'd0: return '1;
+      2'd1: return {GPPN_W{1'b1}} << SHIFT_64K;
+      2'd2: return {GPPN_W{1'b1}} << SHIFT_2M;
+      default: return {GPPN_W{1'b1}} << SHIFT_1G;
+    endcase
   endfunction
 
   // Each size takes the seven page bits right above its own offset, salted by its size code
   // so that the leaves of one region land in four different sets.
   function automatic gtlb_set_t gtlb_set_of(logic [GPPN_W-1:0] gppn, logic [1:0] size);
     gtlb_set_t index;
-    index = gtlb_set_t'(gppn >> size_shift(size));
+    unique case (size)
+      2'd0: index = gtlb_set_t'(gppn);
+      2'd1: index = gtlb_set_t'(gppn >> SHIFT_64K);
+      2'd2: index = gtlb_set_t'(gppn >> SHIFT_2M);
+      default: index = gtlb_set_t'(gppn >> SHIFT_1G);
+    endcase
     return index ^ {size, {(GTLB_SET_W - 2) {1'b0}}};
   endfunction
 
@@ -77,7 +83,8 @@ package dkt_gtlb_pkg;
   function automatic logic [PPN_W-1:0] g_leaf_page(logic [PPN_W-1:0] base, logic [1:0] size,
                                                    logic [GPPN_W-1:0] gppn);
     logic [PPN_W-1:0] low;
-    low = ~({PPN_W{1'b1}} << size_shift(size));
+    low = '0;
+    low[GPPN_W-1:0] = ~g_size_mask(size);
     return (base & ~low) | (PPN_W'(gppn) & low);
   endfunction
 

@@ -29,7 +29,12 @@ package dkt_wc_pkg;
 
   // page numbers that a walk cache entry of this level stands for
   function automatic logic [VPN_W-1:0] level_mask(logic [1:0] level);
-    return {VPN_W{1'b1}} << (LEVEL_BITS * (int'(level) + 1));
+    unique case (level)
+      2'd0: return {VPN_W{1'b1}} << LEVEL_BITS;
+      2'd1: return {VPN_W{1'b1}} << (2 * LEVEL_BITS);
+      2'd2: return {VPN_W{1'b1}} << (3 * LEVEL_BITS);
+      default: return {VPN_W{1'b1}} << (4 * LEVEL_BITS);
+    endcase
   endfunction
 
 endpackage
