@@ -106,7 +106,20 @@ of four instances two hops deep (root, two children, one grandchild).
 | Context fence take-effect in the tree | at most 2 cycles | 2 | `bcast_local_effect` |
 
 Synthesis (`make synth`) has not completed on the whole block, so there is
-no cell count, area or slack yet. See known issues.
+no cell count, macro count or slack of the block yet (see known issues). The
+units below were run by hand through the same flow configuration
+(`syn/config.mk` with `DESIGN_NAME=dkt_<unit>`, then `syn/sta.tcl`), one unit
+at a time, not by `make synth`. Slack is the worst setup slack at 2.6 ns at
+the slow corner before placement, on data pins, with the port delays of
+`syn/constraint.sdc` applied to the unit's own ports.
+
+| Unit | Cells | Area (um2) | Worst setup slack (ps) |
+|---|---|---|---|
+| dkt_ctx | 228,738 | 28,790.8 | +96.4 |
+| dkt_vswc | 116,948 | 14,117.3 | +556.9 |
+| dkt_gtlb | 62,039 | 10,436.7 | +356.6 |
+| dkt_wsched | 30,336 | not recorded | +249.6 |
+| dkt_scrub | 313 | 40.9 | +1,512.1 |
 
 ## Known issues
 
@@ -122,7 +135,7 @@ still fails.
 | Reset of the tree in mid-broadcast | `dv/tree` test `tree_reset` (both seeds): after a reset of all four instances while broadcasts are in flight, the link checker reports reused tags and applies and dones out of the root's order, and broadcasts answered without being seen on the links. It is not yet known whether the checker or the tree keeps state across the reset. Listed in `dv/known_issues.txt`. |
 | L2 fill missing in early fence passes | In `dv/tb` test `fence_sweep` the first L2-hit pass of each VA fence form finds the page that another core walked 20 cycles earlier missing from the L2, so those passes test a walk instead of an L2 hit. No response is wrong. The cause is not found yet. Listed in `dv/known_issues.txt`. |
 | Address fence stream throughput | Under an address fence every cycle on the same banks, lookups wait up to 5,657 cycles (`fence_stream`), within the response bound but far above the L2-hit latency, because probes keep at least half of each bank. |
-| Synthesis and timing not measured | `make synth` runs the ASAP7 flow, but its technology mapping did not finish on the whole block in the time available (ABC ran for over 45 minutes on dkt_ctx alone). dkt_wsched alone through the same configuration gives 30,336 cells and +249.6 ps worst slack at 2.6 ns, run by hand, not by `make synth`. No path has been fixed for timing, and layout and the gate-level check have not been run. |
+| Synthesis of the whole block not finished | `make synth` has not yet completed on the whole block. Earlier runs stopped in technology mapping, because ABC mapped each unit flattened (it ran for over 45 minutes on dkt_ctx alone). `syn/keep_units.tcl` now keeps every unit submodule as its own module, so ABC maps one submodule at a time, and dkt_ctx_pin decodes each reference in two halves instead of shifting by the whole index (mapped alone, the pin logic went from 54,277 cells and 6,044 um2 to 42,202 cells and 4,288 um2). dkt_ctx now synthesizes in 13 minutes, 333 s of it in ABC, with a peak of 0.8 GB. A whole-block run with this configuration was started but had not reached technology mapping after 40 minutes on a loaded machine. The unit figures above are runs by hand. Layout and the gate-level check have not been run. |
 | Coverage outside CI | `make coverage` measures 96.2% of lines and 93.3% of branches of `rtl/` (ctx 84.6% and 83.3%, sdn 93.5% and 80.4%) on a subset of the `dv/tb` tests, run once by hand. It is not part of CI because its build and runs add about ten minutes, and it leaves out the unit, tree and long top-level tests. The context and VMID eviction paths of dkt_ctx are not reached by those tests. |
 | Mutants | 24 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M15 (named `fence_split`) and M27 (named `fence_sweep`, a known issue) are not enabled yet, M14 and M30 have no test that kills them, and M19 is believed equivalent (the value it changes is not read in the cycle where it differs) but not proved, with both waivers used. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
