@@ -75,6 +75,11 @@ elab, test, formal, mutants).
 | `make model` | the rumur models of the fence and tree protocols (outside CI) |
 | `make synth` | ASAP7 synthesis of `dkt_top` and slow-corner timing of the netlist (outside CI) |
 
+`make test` starts the longest builds first (`dv/tree`, `dv/unit/walk`,
+`dv/tb`) and runs the tests of each directory as soon as its own build is
+done, within one pool of `JOBS` jobs. A `BUILT` line gives the time of each
+build, split into the Verilator run and the C++ compile.
+
 ## Measured results
 
 Measured by the single-instance top-level testbench, `make test UNIT=dv/tb`,
@@ -91,6 +96,7 @@ figures on `MEASURE` lines.
 | Reads of cold walks of eight other modes and leaf sizes | the model's count | equal in every case | `walk_reads` |
 | Context fence take-effect, every form, from its handshake | at most 2 cycles | 2 | `fence_take_effect` |
 | Eight cores fencing in one cycle, each from its own handshake | at most 2 cycles | 2 | `fence_all_cores` |
+| Eight cores fencing in one cycle with x0 forms (hfence.gvma, hfence.vvma, sfence.vma with V set and clear, broadcast), each from its own handshake | at most 2 cycles | 2 | `fence_x0_all_cores` |
 | 512 hfence.gvma gpa on one VMID with fills between, and another VMID's fences meanwhile | at most 2 cycles | 2 and 2 | `fence_burst` |
 | Worst lookup latency under an address fence every cycle on the same banks | within the response bound (9,472) | 5,657 | `fence_stream` |
 | Epoch wraps under lookup traffic on every core, with every response and fence in its bound | no hang | 4 VS wraps (and 1 G wrap on seed 2) in about 1,030 fences | `epoch_wrap` |
@@ -106,20 +112,34 @@ of four instances two hops deep (root, two children, one grandchild).
 | Context fence take-effect in the tree | at most 2 cycles | 2 | `bcast_local_effect` |
 
 Synthesis (`make synth`) has not completed on the whole block, so there is
-no cell count, macro count or slack of the block yet (see known issues). The
-units below were run by hand through the same flow configuration
-(`syn/config.mk` with `DESIGN_NAME=dkt_<unit>`, then `syn/sta.tcl`), one unit
-at a time, not by `make synth`. Slack is the worst setup slack at 2.6 ns at
-the slow corner before placement, on data pins, with the port delays of
-`syn/constraint.sdc` applied to the unit's own ports.
+no cell count, area or slack for dkt_top yet. The units below were each
+synthesized and timed alone by hand with the flow's own targets and the
+project's configuration (`make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=syn/config.mk DESIGN_NAME=<unit> synth`, then `run
+RUN_SCRIPT=syn/sta.tcl`), at 2.6 ns and the slow corner, before placement.
+Every data port carries the SDC's input or output delay of 30% of the period.
 
-| Unit | Cells | Area (um2) | Worst setup slack (ps) |
+| Unit | Cells | Worst setup slack | Worst path |
 |---|---|---|---|
-| dkt_ctx | 228,738 | 28,790.8 | +96.4 |
-| dkt_vswc | 116,948 | 14,117.3 | +556.9 |
-| dkt_gtlb | 62,039 | 10,436.7 | +356.6 |
-| dkt_wsched | 30,336 | not recorded | +249.6 |
-| dkt_scrub | 313 | 40.9 | +1,512.1 |
+| dkt_l1_slice | 76,514 | +709.2 ps | `core_resp_ready_i` to `drain_done_o` |
+| dkt_l2_bank | 56,948 | +256.4 ps | `lookup_valid_i` through the bank arbitration to the set address register |
+| dkt_l2_collect | 88,749 | +194.5 ps | `bank_result_i` to `resp_o` |
+| dkt_l2_front | 34,138 | +395.1 ps | `req_i` to `lookup_o` |
+| dkt_wsched | 30,336 | +249.6 ps | `miss_i` to `miss_ready_o` |
+| dkt_ctx | 228,738 | +96.4 ps | `l2_fill_note_i` through the floor check of the second fence stage to `kill_o` |
+| dkt_vswc | 116,948 | +556.9 ps | `req_i` to the response register |
+| dkt_gtlb | 62,039 | +356.6 ps | `req_i` to `scrub_ready_o` |
+| dkt_scrub | 313 | +1,512.1 ps | `l2_ready_i` to the drain register |
+
+The port budgets do not bound paths that cross units, and these were not
+timed as one netlist. The tightest one found by adding the unit segments is
+the L2 hit in cycle 5: bank register to `result_o` 846 ps, collector
+`bank_result_i` to `resp_o` 796 ps, and slice `l2_resp_i` to its slot
+registers about 520 ps, about 2.2 ns of the 2.55 ns left after clock
+uncertainty. The L2 lookup in cycle 3 (slice request register 100 ps, front
+585 ps, bank arbitration to the set address register 1,386 ps and its setup)
+comes to about 2.2 ns as well.
+dkt_l2_huge and dkt_l2_probe were not timed.
 
 ## Known issues
 
@@ -130,14 +150,12 @@ still fails.
 
 | Issue | Reason |
 |---|---|
-| Late answers under random broadcasts | `dv/tree` test `bcast_random` on seed 1 answers some translations more than 10,240 cycles after they were accepted, while broadcasts from every instance keep restarting walks. The run completes and 150 broadcasts are answered, but the testbench shows only its first 40 errors, so other errors of that run may be hidden. The cause is not found yet. Listed in `dv/known_issues.txt`. Seed 2 passes. |
-| Restart limit not effective at the top level | `dv/tree` test `restart_limit`: a miss under a stream of covering fences from another core (local and broadcast forms) is not answered within its bound and the instance stops making progress, so the second plan review's case 6 is not closed at the top level even though `dv/unit/walk restart_limit` and `dv/unit/sdn hold` pass. Listed in `dv/known_issues.txt`. |
-| Reset of the tree in mid-broadcast | `dv/tree` test `tree_reset` (both seeds): after a reset of all four instances while broadcasts are in flight, the link checker reports reused tags and applies and dones out of the root's order, and broadcasts answered without being seen on the links. It is not yet known whether the checker or the tree keeps state across the reset. Listed in `dv/known_issues.txt`. |
-| L2 fill missing in early fence passes | In `dv/tb` test `fence_sweep` the first L2-hit pass of each VA fence form finds the page that another core walked 20 cycles earlier missing from the L2, so those passes test a walk instead of an L2 hit. No response is wrong. The cause is not found yet. Listed in `dv/known_issues.txt`. |
+| Late answers under random broadcasts | `dv/tree` test `bcast_random` on seeds 1 and 3 (12,000 requests) answers translations accepted in the first cycles of the run more than 10,000 cycles later, while about 240 fences, two thirds of them broadcast, are issued early in the run. The interface grows the bound by one walk for every covering fence, and the tree now checks that grown bound, but the runs have not been repeated with it, so it is not known yet whether these answers are late. Listed in `dv/known_issues.txt`. Seed 2 passes on 6,000 requests. |
+| Restart limit not effective at the top level | `dv/tree` test `restart_limit`: under a local fence stream the hold falls when the walk that raised it ends, a fence waiting at its port then takes effect before the result is on the core port, the miss is walked again with a new restart count, and the hold rises over a hundred times in one run while the miss is not answered. Under the broadcast stream instance 3 then stops answering with no read outstanding. The second plan review's case 6 is therefore not closed at the top level, although `dv/unit/walk restart_limit` and `dv/unit/sdn hold` pass. Listed in `dv/known_issues.txt`. |
 | Address fence stream throughput | Under an address fence every cycle on the same banks, lookups wait up to 5,657 cycles (`fence_stream`), within the response bound but far above the L2-hit latency, because probes keep at least half of each bank. |
-| Synthesis of the whole block not finished | `make synth` has not yet completed on the whole block. Earlier runs stopped in technology mapping, because ABC mapped each unit flattened (it ran for over 45 minutes on dkt_ctx alone). `syn/keep_units.tcl` now keeps every unit submodule as its own module, so ABC maps one submodule at a time, and dkt_ctx_pin decodes each reference in two halves instead of shifting by the whole index (mapped alone, the pin logic went from 54,277 cells and 6,044 um2 to 42,202 cells and 4,288 um2). dkt_ctx now synthesizes in 13 minutes, 333 s of it in ABC, with a peak of 0.8 GB. A whole-block run with this configuration was started but had not reached technology mapping after 40 minutes on a loaded machine. The unit figures above are runs by hand. Layout and the gate-level check have not been run. |
+| Whole-block timing not measured | `make synth` has not yet completed on the whole block. Earlier runs stopped in technology mapping because ABC mapped each unit flattened (over 45 minutes on dkt_ctx alone, and 46 minutes on dkt_l2 alone without finishing). `syn/keep_units.tcl` now keeps every unit submodule as its own module, so ABC maps one submodule at a time, and dkt_ctx_pin decodes each reference in two halves instead of shifting by the whole index (mapped alone, the pin logic went from 54,277 cells and 6,044 um2 to 42,202 cells and 4,288 um2). dkt_ctx now synthesizes in 13 minutes, 333 s of it in ABC, with a peak of 0.8 GB. A whole-block run with this configuration was started but was still in technology mapping after an hour on a loaded machine. dkt_l1 is eight slices of about 76,500 cells and dkt_l2 holds four banks of about 57,000 cells, so both are timed by unit (see the measured results). Those figures come from synthesis before placement, with no wire load and with high-fanout nets unbuffered: the worst path of dkt_l2_bank ends in one gate driving the set address of the eight way RAMs and a register (17 loads, 530 ps). Paths between units are estimated from unit segments only. Layout and the gate-level check have not been run. |
 | Coverage outside CI | `make coverage` measures 96.2% of lines and 93.3% of branches of `rtl/` (ctx 84.6% and 83.3%, sdn 93.5% and 80.4%) on a subset of the `dv/tb` tests, run once by hand. It is not part of CI because its build and runs add about ten minutes, and it leaves out the unit, tree and long top-level tests. The context and VMID eviction paths of dkt_ctx are not reached by those tests. |
-| Mutants | 24 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M15 (named `fence_split`) and M27 (named `fence_sweep`, a known issue) are not enabled yet, M14 and M30 have no test that kills them, and M19 is believed equivalent (the value it changes is not read in the cycle where it differs) but not proved, with both waivers used. |
+| Mutants | 24 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M15 (named `fence_split`) and M27 (named `fence_sweep`) are not enabled yet, M14 and M30 have no test that kills them, and M19 is believed equivalent (the value it changes is not read in the cycle where it differs) but not proved, with both waivers used. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, every new fence is held at every core port, not only the fences that cover that walk. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
