@@ -134,6 +134,10 @@ Every data port carries the SDC's input or output delay of 30% of the period.
 | dkt_l2_collect | 88,749 | +194.5 ps | `bank_result_i` to `resp_o` |
 | dkt_l2_front | 34,138 | +395.1 ps | `req_i` to `lookup_o` |
 | dkt_wsched | 30,336 | +249.6 ps | `miss_i` to `miss_ready_o` |
+| dkt_ctx | 228,738 | +96.4 ps | `l2_fill_note_i` through the floor check of the second fence stage to `kill_o` |
+| dkt_vswc | 116,948 | +556.9 ps | `req_i` to the response register |
+| dkt_gtlb | 62,039 | +356.6 ps | `req_i` to `scrub_ready_o` |
+| dkt_scrub | 313 | +1,512.1 ps | `l2_ready_i` to the drain register |
 
 The port budgets do not bound paths that cross units, and these were not
 timed as one netlist. The tightest one found by adding the unit segments is
@@ -154,10 +158,10 @@ still fails.
 
 | Issue | Reason |
 |---|---|
-| Whole-block timing not measured | `make synth` runs the ASAP7 flow, but its technology mapping did not finish on the whole block in the time available (ABC ran for over 45 minutes on dkt_ctx alone, and for 46 minutes on dkt_l2 alone without finishing). dkt_l1 is eight slices of about 76,500 cells and dkt_l2 holds four banks of about 57,000 cells, so both are timed by unit (see the measured results). Those figures come from synthesis before placement, with no wire load and with high-fanout nets unbuffered: the worst path of dkt_l2_bank ends in one gate driving the set address of the eight way RAMs and a register (17 loads, 530 ps). Paths between units are estimated from unit segments only. Layout and the gate-level check have not been run. |
 | Fewer credit stalls under the restart hold | `dv/tree` test `bcast_backpressure`: the hold, which miss slots looked up again twice now raise as well, holds the broadcast bursts of the no-delay phase at the core ports, so the root-to-middle link no longer runs out of request credits in that phase and its cover point fails. Listed in `dv/known_issues.txt`. |
 | Address fences on other pages | An address fence marks every outstanding miss slot of its context, whatever the slot's page, and a marked slot drops an L2 hit and looks up again. Such relookups count toward the restart hold, so a stream of address fences can hold the fences of every core while translations of that context are outstanding. |
 | Address fence stream throughput | Under an address fence every cycle on the same banks, lookups wait up to 5,657 cycles (`fence_stream`), within the response bound but far above the L2-hit latency, because probes keep at least half of each bank. This figure was measured before miss slots looked up again raised the restart hold, and `fence_stream` and the other `dv/tb` fence tests have not been run since. |
+| Whole-block timing not measured | `make synth` has not yet completed on the whole block. Earlier runs stopped in technology mapping because ABC mapped each unit flattened (over 45 minutes on dkt_ctx alone, and 46 minutes on dkt_l2 alone without finishing). `syn/keep_units.tcl` now keeps every unit submodule as its own module, so ABC maps one submodule at a time, and dkt_ctx_pin decodes each reference in two halves instead of shifting by the whole index (mapped alone, the pin logic went from 54,277 cells and 6,044 um2 to 42,202 cells and 4,288 um2). dkt_ctx now synthesizes in 13 minutes, 333 s of it in ABC, with a peak of 0.8 GB. A whole-block run with this configuration was started but was still in technology mapping after an hour on a loaded machine. dkt_l1 is eight slices of about 76,500 cells and dkt_l2 holds four banks of about 57,000 cells, so both are timed by unit (see the measured results). Those figures come from synthesis before placement, with no wire load and with high-fanout nets unbuffered: the worst path of dkt_l2_bank ends in one gate driving the set address of the eight way RAMs and a register (17 loads, 530 ps). Paths between units are estimated from unit segments only. Layout and the gate-level check have not been run. |
 | Coverage outside CI | `make coverage` measures 96.2% of lines and 93.3% of branches of `rtl/` (ctx 84.6% and 83.3%, sdn 93.5% and 80.4%) on a subset of the `dv/tb` tests, run once by hand. It is not part of CI because its build and runs add about ten minutes, and it leaves out the unit, tree and long top-level tests. The context and VMID eviction paths of dkt_ctx are not reached by those tests. |
 | Mutants | 24 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M15 (named `fence_split`) and M27 (named `fence_sweep`) are not enabled yet, M14 and M30 have no test that kills them, and M19 is believed equivalent (the value it changes is not read in the cycle where it differs) but not proved, with both waivers used. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
