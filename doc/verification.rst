@@ -166,6 +166,23 @@ that started before the fence is found whether or not the tables changed.
        bit on every core, and a leaf change (VS, host or G) every 40 requests,
        each followed by a fence that covers it before the next change. 20,000
        requests on two seeds and 100,000 on a third.
+   * - fence_walk_end
+     - An address fence (hfence.vvma va, asid) handshaken in every cycle from
+       4 cycles before the last read of a walk to 40 cycles after it, after a
+       change of the walked leaf. The leaf is a 4K leaf fenced at the walked
+       page, or a VS 2M leaf over G-stage 4K pages fenced at another page of
+       the leaf. The walked page is then translated on the walking core and on
+       a core that never held it, and both must see the new leaf.
+   * - l1_hit_global
+     - Lookups per cycle at L1 hit as in l1_hit_rate with V alternating, with
+       every leaf global in both the host and the guest context of each
+       slice. 8 required.
+   * - l1_replace_virt
+     - Four slices are filled with 64 host pages each, one walk at a time.
+       The same addresses, mapped in a guest context to other pages and held
+       in the L2, are then translated with V set, twelve requests of each page
+       in a row, so that each L2-hit refill replaces the host entry of the
+       address being looked up. Every answer must be the guest translation.
 
 Random traffic
 --------------

@@ -167,6 +167,8 @@ package tb_pkg;
   `include "tb_traffic_tests.svh"
   `include "tb_measure_tests.svh"
   `include "tb_fence_tests.svh"
+  `include "tb_l1_tests.svh"
+  `include "tb_walk_end_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -260,6 +262,18 @@ package tb_pkg;
       end
       "fence_random": begin
         tb_fence_random_test test = new(env);
+        return test;
+      end
+      "l1_hit_global": begin
+        tb_l1_hit_global_test test = new(env);
+        return test;
+      end
+      "l1_replace_virt": begin
+        tb_l1_replace_virt_test test = new(env);
+        return test;
+      end
+      "fence_walk_end": begin
+        tb_fence_walk_end_test test = new(env);
         return test;
       end
       default: return null;
