@@ -62,7 +62,8 @@ class tb_l1_replace_virt_test extends tb_case_list;
         va[s][p] = NO_ADDRESS;
         for (int attempt = 0; attempt < 64 && va[s][p] == NO_ADDRESS; attempt++) begin
           longint unsigned address = dkt_dpi_map_random(guest[s], PAGE_4K, VS_RWX);
-          longint unsigned pa = 64'h40_0000_0000 + 64'((s * PAGES + p) * 4096) + 64'(attempt) * 64'h100_0000;
+          longint unsigned pa = 64'h40_0000_0000 + (longint'(s) * 64'd64 + longint'(p)) * 64'd4096
+              + longint'(attempt) * 64'h100_0000;
           if (address == NO_ADDRESS) continue;
           if (dkt_dpi_map(host[s], address, pa, PAGE_4K, VS_RWX) == 0) va[s][p] = address;
         end
