@@ -19,6 +19,8 @@ gold-nomatch u_commit.key
 gate-nomatch u_commit.key
 gold-nomatch u_commit.walker_d
 gate-nomatch u_commit.walker_d
+gold-nomatch u_commit.load_*
+gate-nomatch u_commit.load_*
 gold-nomatch u_commit.split*
 gate-nomatch u_commit.split*
 gold-nomatch split*
