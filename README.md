@@ -163,7 +163,7 @@ still fails.
 | Address fence stream throughput | Under an address fence every cycle on the same banks, lookups wait up to 5,657 cycles (`fence_stream`), within the response bound but far above the L2-hit latency, because probes keep at least half of each bank. This figure was measured before miss slots looked up again raised the restart hold, and `fence_stream` and the other `dv/tb` fence tests have not been run since. |
 | Whole-block timing not measured | `make synth` has not yet completed on the whole block. Earlier runs stopped in technology mapping because ABC mapped each unit flattened (over 45 minutes on dkt_ctx alone, and 46 minutes on dkt_l2 alone without finishing). `syn/keep_units.tcl` now keeps every unit submodule as its own module, so ABC maps one submodule at a time, and dkt_ctx_pin decodes each reference in two halves instead of shifting by the whole index (mapped alone, the pin logic went from 54,277 cells and 6,044 um2 to 42,202 cells and 4,288 um2). dkt_ctx now synthesizes in 13 minutes, 333 s of it in ABC, with a peak of 0.8 GB. A whole-block run with this configuration was started but was still in technology mapping after an hour on a loaded machine. dkt_l1 is eight slices of about 76,500 cells and dkt_l2 holds four banks of about 57,000 cells, so both are timed by unit (see the measured results). Those figures come from synthesis before placement, with no wire load and with high-fanout nets unbuffered: the worst path of dkt_l2_bank ends in one gate driving the set address of the eight way RAMs and a register (17 loads, 530 ps). Paths between units are estimated from unit segments only. Layout and the gate-level check have not been run. |
 | Coverage outside CI | `make coverage` measures 96.2% of lines and 93.3% of branches of `rtl/` (ctx 84.6% and 83.3%, sdn 93.5% and 80.4%) on a subset of the `dv/tb` tests, run once by hand. It is not part of CI because its build and runs add about ten minutes, and it leaves out the unit, tree and long top-level tests. The context and VMID eviction paths of dkt_ctx are not reached by those tests. |
-| Mutants | 24 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M15 (named `fence_split`) and M27 (named `fence_sweep`) are not enabled yet, M14 and M30 have no test that kills them, and M19 is believed equivalent (the value it changes is not read in the cycle where it differs) but not proved, with both waivers used. |
+| Mutants | 26 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M27 survive `fence_walk_end`, the address fence swept over the end of a walk, and have no killing test yet. M30 makes the L1 array's write enable depend on the V bit that it writes, a combinational loop, so every simulation stops at time 0 without converging and `make elab` rejects the copy. It is to be replaced by a new draw. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
