@@ -17,7 +17,7 @@ help:
 	@echo "                   UNIT=dv/unit/<unit>, UNIT=dv/tb or UNIT=dv/tree selects one directory, TEST=<name or glob> a test"
 	@echo "make formal        SymbiYosys proofs of dv/formal/*.sby on rtl/lib, then the same properties"
 	@echo "                   as concurrent assertions in Verilator on random stimulus"
-	@echo "make coverage      line, branch and cover-point coverage of rtl/ on a subset of dv/tb tests"
+	@echo "make coverage      line, branch and cover-point coverage of rtl/ on the runs of dv/coverage/runs"
 	@echo "make model         rumur on dv/rumur/*.m, five minutes each"
 	@echo "make mutants       the enabled rows of dv/mutants/table.tsv, each on a copy of the tree"
 	@echo "make synth         OpenROAD flow synthesis of dkt_top on asap7 (FLOW_HOME), slow-corner timing"

@@ -675,18 +675,10 @@ line is left out, and the script prints each exclusion with its reason.
 Results
 ~~~~~~~
 
-The figures below are merged by ``scripts/coverage --report-only`` from
-every run of the selection above but fence_sweep, 95 runs in all, and the
-target reported them as met. They come from several coverage builds of the same sources,
-because the top-level build could not be repeated in the time available:
-one build of each unit folder, the dv/tb subset without same_page,
-asid_zero, reset_walks and epoch_wrap at the default optimization, and those
-four at ``-O0``. fence_sweep, then a known issue, was not among them. The
-sources were those before the latest changes to the L2 bank and the fence
-tests, so the figures must be measured again, and a single ``make coverage``
-run of the whole selection has not completed yet. The 70 unit runs were
-repeated on the current sources, and ctx and sdn stay at 100% of lines and
-branches.
+The figures below come from one ``make coverage`` run of the whole selection
+above, 97 runs, all passing, at JOBS=4. The target reported them as met. The
+sources were those before the latest ctx pin decode, walk cache shift and
+mutant test changes, which CI measures again in every run.
 
 .. list-table::
    :header-rows: 1
@@ -712,7 +704,7 @@ branches.
      - 148 of 148
      - 100%
    * - l2
-     - 268 of 268
+     - 270 of 270
      - 100%
      - 121 of 124
      - 97.6%
@@ -732,9 +724,9 @@ branches.
      - 14 of 14
      - 100%
    * - sdn
-     - 139 of 139
+     - 157 of 157
      - 100%
-     - 102 of 102
+     - 116 of 116
      - 100%
    * - walk
      - 277 of 285
@@ -752,9 +744,9 @@ branches.
      - 42 of 42
      - 100%
    * - Total
-     - 1,263 of 1,271
+     - 1,283 of 1,291
      - 99.4%
-     - 764 of 772
+     - 778 of 786
      - 99.0%
 
 All four cover properties of dkt_wsched are reached, and every cover point
@@ -776,41 +768,12 @@ reach of these arms is not measured.
 Run time
 ~~~~~~~~
 
-The target does not fit ten minutes on this machine yet. The times below
-were measured while other builds kept the eight cores loaded (load average
-14 to 24).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 20 30
-
-   * - Step
-     - Jobs
-     - Time
-   * - dv/unit/walk coverage build, nearly all of it Verilator's own phase
-     - 2
-     - 1,521 s
-   * - dv/tb coverage build at the default optimization
-     - 2
-     - 740 s
-   * - Unit coverage builds at ``-O0`` (ctx, sdn, wc, wsched, lib)
-     - 2 each
-     - 176, 115, 103, 84 and 67 s
-   * - Unit folders without walk, builds and all runs
-     - 2
-     - 793 s
-   * - epoch_wrap seed 1, at the default optimization and at ``-O0``
-     - 1
-     - 96 s and 1,123 s
-   * - reset_walks, asid_zero and same_page at ``-O0``
-     - 1 each
-     - 267, 110 and 33 s
-   * - fence_burst, the longest other dv/tb run, at the default optimization
-     - 1
-     - about 100 s
-
-The walker testbench's build sets the pace. Without it, the dv/tb build and
-about two minutes of top-level runs after it take about 15 minutes here.
+The whole target took 13 minutes 18 seconds of wall time at JOBS=4, while
+other builds kept the eight cores loaded (load average 8 to 14), with a peak
+of 1.3 GB in one process. The dv/tb coverage build took 673 s of it and sets
+the pace. The unit coverage builds took 4 to 59 s each (dv/unit/walk 59 s),
+and the unit runs fill the slots while the top-level build runs. CI runs the
+target at the machine's JOBS.
 
 Cover points
 ------------

@@ -64,7 +64,7 @@ What is not yet done or not yet measured is listed under known issues below.
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
 rumur for the models and OpenROAD-flow-scripts for synthesis. `bash .ci/run`
 installs what is missing from apt and runs the checks that CI runs (lint,
-elab, test, formal, mutants).
+elab, test, coverage, formal, mutants).
 
 | Command | What it does |
 |---|---|
@@ -73,7 +73,7 @@ elab, test, formal, mutants).
 | `make test` | every unit testbench and both top-level testbenches (`UNIT=dv/tb`, `UNIT=dv/tree`, `TEST=name` to select) |
 | `make formal` | SymbiYosys proofs of the common library, and the same properties as assertions in Verilator |
 | `make mutants` | the enabled rows of the mutant table |
-| `make coverage` | line and branch coverage of `rtl/` on a subset of `dv/tb` tests (outside CI) |
+| `make coverage` | line, branch and cover-point coverage of `rtl/` on the runs listed in `dv/coverage/runs` (unit testbenches and a `dv/tb` subset), at least 90% of lines and branches |
 | `make model` | the rumur models of the fence and tree protocols (outside CI) |
 | `make synth` | ASAP7 synthesis of `dkt_top` and slow-corner timing of the netlist (outside CI) |
 
@@ -100,9 +100,18 @@ figures on `MEASURE` lines.
 | Eight cores fencing in one cycle, each from its own handshake | at most 2 cycles | 2 | `fence_all_cores` |
 | Eight cores fencing in one cycle with x0 forms (hfence.gvma, hfence.vvma, sfence.vma with V set and clear, broadcast), each from its own handshake | at most 2 cycles | 2 | `fence_x0_all_cores` |
 | 512 hfence.gvma gpa on one VMID with fills between, and another VMID's fences meanwhile | at most 2 cycles | 2 and 2 | `fence_burst` |
-| Worst lookup latency under an address fence every cycle on the same banks | within the response bound (9,472) | 5,657 | `fence_stream` |
+| Worst lookup latency under an address fence every cycle on the same banks | within the response bound (9,472) | 290 (1.53 lookups per cycle) | `fence_stream` |
 | Epoch wraps under lookup traffic on every core, with every response and fence in its bound | no hang | 4 VS wraps (and 1 G wrap on seed 2) in about 1,030 fences | `epoch_wrap` |
 | Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 67.6% translated, no mismatch | `random` |
+
+Measured by `make coverage` (97 runs of unit testbenches and a `dv/tb`
+subset, merged).
+
+| Figure | Target | Measured |
+|---|---|---|
+| Line coverage of `rtl/` | at least 90% | 99.4% (1,283 of 1,291) |
+| Branch coverage of `rtl/` | at least 90% | 99.0% (778 of 786) |
+| Cover properties and test plan cover points | every one hit | every one hit |
 
 Measured by the four-instance testbench, `make test UNIT=dv/tree`, on a tree
 of four instances two hops deep (root, two children, one grandchild).
@@ -160,10 +169,8 @@ still fails.
 |---|---|
 | Fewer credit stalls under the restart hold | `dv/tree` test `bcast_backpressure`: the hold, which miss slots looked up again twice now raise as well, holds the broadcast bursts of the no-delay phase at the core ports, so the root-to-middle link no longer runs out of request credits in that phase and its cover point fails. Listed in `dv/known_issues.txt`. |
 | Address fences on other pages | An address fence marks every outstanding miss slot of its context, whatever the slot's page, and a marked slot drops an L2 hit and looks up again. Such relookups count toward the restart hold, so a stream of address fences can hold the fences of every core while translations of that context are outstanding. |
-| Address fence stream throughput | Under an address fence every cycle on the same banks, lookups wait up to 5,657 cycles (`fence_stream`), within the response bound but far above the L2-hit latency, because probes keep at least half of each bank. This figure was measured before miss slots looked up again raised the restart hold, and `fence_stream` and the other `dv/tb` fence tests have not been run since. |
 | Whole-block timing not measured | `make synth` has not yet completed on the whole block. Earlier runs stopped in technology mapping because ABC mapped each unit flattened (over 45 minutes on dkt_ctx alone, and 46 minutes on dkt_l2 alone without finishing). `syn/keep_units.tcl` now keeps every unit submodule as its own module, so ABC maps one submodule at a time, and dkt_ctx_pin decodes each reference in two halves instead of shifting by the whole index (mapped alone, the pin logic went from 54,277 cells and 6,044 um2 to 42,202 cells and 4,288 um2). dkt_ctx now synthesizes in 13 minutes, 333 s of it in ABC, with a peak of 0.8 GB. A whole-block run with this configuration was started but was still in technology mapping after an hour on a loaded machine. dkt_l1 is eight slices of about 76,500 cells and dkt_l2 holds four banks of about 57,000 cells, so both are timed by unit (see the measured results). Those figures come from synthesis before placement, with no wire load and with high-fanout nets unbuffered: the worst path of dkt_l2_bank ends in one gate driving the set address of the eight way RAMs and a register (17 loads, 530 ps). Paths between units are estimated from unit segments only. Layout and the gate-level check have not been run. |
-| Coverage outside CI | `make coverage` measures 96.2% of lines and 93.3% of branches of `rtl/` (ctx 84.6% and 83.3%, sdn 93.5% and 80.4%) on a subset of the `dv/tb` tests, run once by hand. It is not part of CI because its build and runs add about ten minutes, and it leaves out the unit, tree and long top-level tests. The context and VMID eviction paths of dkt_ctx are not reached by those tests. |
-| Mutants | 26 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M27 survive `fence_walk_end`, the address fence swept over the end of a walk, and have no killing test yet. M30 makes the L1 array's write enable depend on the V bit that it writes, a combinational loop, so every simulation stops at time 0 without converging and `make elab` rejects the copy. It is to be replaced by a new draw. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. |
+| Mutants | 27 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M27 survive `fence_walk_end`, the address fence swept over the end of a walk, and have no killing test yet. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
