@@ -387,6 +387,14 @@ class tb_tree_env;
     repeat (count) @(posedge envs[0].vif.clk);
   endtask
 
+  // A hold falls a few cycles after the last request it covers is answered, so a test that ends
+  // at that answer gives the fall time to cross the tree before the final check.
+  task settle_holds(int limit);
+    for (int c = 0; c < limit && protocol.any_hold() && !hung(); c++) begin
+      @(posedge envs[0].vif.clk);
+    end
+  endtask
+
   task wait_idle(longint limit, string what);
     longint start = cycle;
     while ((!idle() || !links_quiet()) && !hung()) begin

@@ -632,6 +632,11 @@ class tb_tree_protocol;
                     ));
   endfunction
 
+  function bit any_hold();
+    foreach (hold_level[l]) if (hold_level[l][0] || hold_level[l][1]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void final_check();
     foreach (issued[i])
     foreach (issued[i][f])

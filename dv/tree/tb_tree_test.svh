@@ -42,6 +42,7 @@ class tb_tree_test extends tb_case_list;
     tree.reset_tree(8, 3);
     body();
     if (!tree.hung()) begin
+      tree.settle_holds(64);
       tree.final_check();
     end
     completed = !tree.hung();
