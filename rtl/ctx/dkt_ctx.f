@@ -1,4 +1,5 @@
 rtl/ctx/dkt_ctx_pkg.sv
+rtl/ctx/dkt_ctx_pin_rows.sv
 rtl/ctx/dkt_ctx_pin.sv
 rtl/ctx/dkt_ctx_epochs.sv
 rtl/ctx/dkt_ctx_resolve.sv
