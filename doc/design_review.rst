@@ -56,7 +56,7 @@ not pass, says so in the last column.
      - high
      - The origin applies its broadcast fence at once. The apply that comes
        back only counts toward its ack.
-     - Built: the origin applies its own broadcast at once and only counts the apply that returns. dv/unit/sdn passes on a four-instance tree. The top-level measurement is dv/tree bcast_local_effect (see README for its state).
+     - Built: the origin applies its own broadcast at once and only counts the apply that returns. dv/unit/sdn passes on a four-instance tree. The top-level measurement is dv/tree bcast_local_effect, which passes with 2 cycles at leaf, middle and root.
    * - 6
      - A VS 2M leaf over G 4K pages is fenced at its base. Probes at the 4K
        combined size leave the other 4K entries of the 2M page live.
@@ -113,7 +113,7 @@ not pass, says so in the last column.
      - high
      - Before an instance acks, covered results not yet presented are looked
        up again, and covered responses already valid must be accepted.
-     - Built: a slot covered by a fence drops a result not yet on its port and looks it up again, and a fence completes only after every slice has drained the responses formed before it. dv/unit/sdn checks the drain count, dv/tb fence tests pass with it in place. The remote case is dv/tree bcast_covered_response (see README for its state).
+     - Built: a slot covered by a fence drops a result not yet on its port and looks it up again, and a fence completes only after every slice has drained the responses formed before it. dv/unit/sdn checks the drain count, dv/tb fence tests pass with it in place. The remote case is dv/tree bcast_covered_response, which passes.
    * - R4
      - Two harts use ASID 0 with different page tables and share
        translations, because the context key had no root.

@@ -805,13 +805,4 @@ Layout and the gate-level check have not been run, and synthesis of the
 whole block has not completed. ``make coverage`` leaves out the
 four-instance testbench and the long top-level lines listed above.
 
-The four-instance tests have not been run since the link checker began to
-match each flit to the fence that waits for it and the tree began to check
-the grown response bound. The new matching was replayed outside the tree on
-the flit sequences that tree_reset reported (a root tag taken again while
-the dones of its last fence were still on their way down, a leaf tag taken
-again in the cycle in which its fence was answered), which it accepts, and
-on a tag taken early at a leaf and at the root and a done sent twice, which
-it reports.
-
 The README's known issues list names every test that fails and why.

@@ -388,9 +388,10 @@ class tb_tree_env;
   endtask
 
   // A hold falls a few cycles after the last request it covers is answered, so a test that ends
-  // at that answer gives the fall time to cross the tree before the final check.
+  // at that answer gives the fall, and the credits of its flits, time to cross the tree before
+  // the final check.
   task settle_holds(int limit);
-    for (int c = 0; c < limit && protocol.any_hold() && !hung(); c++) begin
+    for (int c = 0; c < limit && (protocol.any_hold() || !links_quiet()) && !hung(); c++) begin
       @(posedge envs[0].vif.clk);
     end
   endtask

@@ -121,12 +121,8 @@ of four instances two hops deep (root, two children, one grandchild).
 | Broadcast fence, origin handshake to its response, all 16 walkers of every instance busy, every form from every instance | at most 64 cycles | 18 to 25 | `bcast_walkers_busy` |
 | Broadcast fence take-effect in its own instance, at a leaf, the middle node and the root | at most 2 cycles | 2, 2, 2 | `bcast_local_effect` |
 | Context fence take-effect in the tree | at most 2 cycles | 2 | `bcast_local_effect` |
-| Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound grown by the restart limit (19,264 to 31,936 cycles) | 1,013 to 1,627 | `restart_limit` |
-
-The `restart_limit` figures, and the `bcast_random` and `bcast_backpressure`
-known issues below, were measured before the hold was kept up after a walk at
-the restart limit until its requests are answered. `dv/tree` has not been run
-since that change.
+| Random translations on every instance with broadcast and local fences of every form from every instance, about 12,000 requests and 240 fences a seed | no mismatch, every request within the response bound | no mismatch, no request past the bound before its growth for covering fences | `bcast_random` (seeds 1, 2, 3) |
+| Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound grown by the restart limit (19,264 to 31,936 cycles) | 671 to 1,327 | `restart_limit` |
 
 Synthesis (`make synth`) has not completed on the whole block, so there is
 no cell count, area or slack for dkt_top yet. The units below were each
@@ -167,7 +163,6 @@ still fails.
 
 | Issue | Reason |
 |---|---|
-| Fewer credit stalls under the restart hold | `dv/tree` test `bcast_backpressure`: the hold, which miss slots looked up again twice now raise as well, holds the broadcast bursts of the no-delay phase at the core ports, so the root-to-middle link no longer runs out of request credits in that phase and its cover point fails. Listed in `dv/known_issues.txt`. |
 | Address fences on other pages | An address fence marks every outstanding miss slot of its context, whatever the slot's page, and a marked slot drops an L2 hit and looks up again. Such relookups count toward the restart hold, so a stream of address fences can hold the fences of every core while translations of that context are outstanding. |
 | Whole-block timing not measured | `make synth` has not yet completed on the whole block. Earlier runs stopped in technology mapping because ABC mapped each unit flattened (over 45 minutes on dkt_ctx alone, and 46 minutes on dkt_l2 alone without finishing). `syn/keep_units.tcl` now keeps every unit submodule as its own module, so ABC maps one submodule at a time, and dkt_ctx_pin decodes each reference in two halves instead of shifting by the whole index (mapped alone, the pin logic went from 54,277 cells and 6,044 um2 to 42,202 cells and 4,288 um2). dkt_ctx now synthesizes in 13 minutes, 333 s of it in ABC, with a peak of 0.8 GB. A whole-block run with this configuration was started but was still in technology mapping after an hour on a loaded machine. dkt_l1 is eight slices of about 76,500 cells and dkt_l2 holds four banks of about 57,000 cells, so both are timed by unit (see the measured results). Those figures come from synthesis before placement, with no wire load and with high-fanout nets unbuffered: the worst path of dkt_l2_bank ends in one gate driving the set address of the eight way RAMs and a register (17 loads, 530 ps). Paths between units are estimated from unit segments only. Layout and the gate-level check have not been run. |
 | Mutants | 27 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M27 survive `fence_walk_end`, the address fence swept over the end of a walk, and have no killing test yet. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
