@@ -121,7 +121,7 @@ of four instances two hops deep (root, two children, one grandchild).
 | Broadcast fence, origin handshake to its response, all 16 walkers of every instance busy, every form from every instance | at most 64 cycles | 18 to 25 | `bcast_walkers_busy` |
 | Broadcast fence take-effect in its own instance, at a leaf, the middle node and the root | at most 2 cycles | 2, 2, 2 | `bcast_local_effect` |
 | Context fence take-effect in the tree | at most 2 cycles | 2 | `bcast_local_effect` |
-| Random translations on every instance with broadcast and local fences of every form from every instance, about 12,000 requests and 240 fences a seed | no mismatch, every request within the response bound | no mismatch, no request past the bound before its growth for covering fences | `bcast_random` (seeds 1, 2, 3) |
+| Random translations on every instance with broadcast and local fences of every form from every instance, 12,000 requests and 240 fences on seeds 1 and 3, 6,000 and 120 on seed 2 | no mismatch, every request within the response bound | no mismatch, no request past the bound before its growth for covering fences | `bcast_random` (seeds 1, 2, 3) |
 | Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound grown by the restart limit (19,264 to 31,936 cycles) | 671 to 1,327 | `restart_limit` |
 
 Synthesis (`make synth`) has not completed on the whole block, so there is
