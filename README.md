@@ -124,8 +124,18 @@ of four instances two hops deep (root, two children, one grandchild).
 | Random translations on every instance with broadcast and local fences of every form from every instance, 12,000 requests and 240 fences on seeds 1 and 3, 6,000 and 120 on seed 2 | no mismatch, every request within the response bound | no mismatch, no request past the bound before its growth for covering fences | `bcast_random` (seeds 1, 2, 3) |
 | Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound grown by the restart limit (19,264 to 31,936 cycles) | 671 to 1,327 | `restart_limit` |
 
-Synthesis (`make synth`) has not completed on the whole block, so there is
-no cell count, area or slack for dkt_top yet. The units below were each
+`make synth` mapped the whole block once, with ABC taking each unit
+submodule alone, in 97 minutes with a peak of 3.3 GB. Its timing step had
+not finished when the session's figures were taken, so there is no
+whole-block slack yet.
+
+| Figure | Measured |
+|---|---|
+| Cells of dkt_top, macros included | 1,703,144 |
+| Area of dkt_top, macros included | 237,505 um2 |
+| RAM macros (fakeram7_128x64) | 72, 24,800 um2 |
+
+The units below were each
 synthesized and timed alone by hand with the flow's own targets and the
 project's configuration (`make -f $FLOW_HOME/Makefile
 DESIGN_CONFIG=syn/config.mk DESIGN_NAME=<unit> synth`, then `run
@@ -164,7 +174,7 @@ still fails.
 | Issue | Reason |
 |---|---|
 | Address fences on other pages | An address fence marks every outstanding miss slot of its context, whatever the slot's page, and a marked slot drops an L2 hit and looks up again. Such relookups count toward the restart hold, so a stream of address fences can hold the fences of every core while translations of that context are outstanding. |
-| Whole-block timing not measured | `make synth` has not yet completed on the whole block. Earlier runs stopped in technology mapping because ABC mapped each unit flattened (over 45 minutes on dkt_ctx alone, and 46 minutes on dkt_l2 alone without finishing). `syn/keep_units.tcl` now keeps every unit submodule as its own module, so ABC maps one submodule at a time, and dkt_ctx_pin decodes each reference in two halves instead of shifting by the whole index (mapped alone, the pin logic went from 54,277 cells and 6,044 um2 to 42,202 cells and 4,288 um2). dkt_ctx now synthesizes in 13 minutes, 333 s of it in ABC, with a peak of 0.8 GB. A whole-block run with this configuration was started but was still in technology mapping after an hour on a loaded machine. dkt_l1 is eight slices of about 76,500 cells and dkt_l2 holds four banks of about 57,000 cells, so both are timed by unit (see the measured results). Those figures come from synthesis before placement, with no wire load and with high-fanout nets unbuffered: the worst path of dkt_l2_bank ends in one gate driving the set address of the eight way RAMs and a register (17 loads, 530 ps). Paths between units are estimated from unit segments only. Layout and the gate-level check have not been run. |
+| Whole-block timing not measured | `make synth` has mapped the whole block (see the measured results), but its slow-corner timing of the netlist had not finished when the figures were taken, so worst slack and the worst endpoints by unit are known only from the unit runs. Those come from synthesis before placement, with no wire load and with high-fanout nets unbuffered: the worst path of dkt_l2_bank ends in one gate driving the set address of the eight way RAMs and a register (17 loads, 530 ps). Paths between units are estimated from unit segments only. Layout and the gate-level check have not been run. |
 | Mutants | 27 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M27 survive `fence_walk_end`, the address fence swept over the end of a walk, and have no killing test yet. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
