@@ -15,6 +15,10 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -forma
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout} -digits 1 > $reports/sta_paths.txt
 
+# the worst endpoint of every unit, from the 20,000 worst endpoints of the block
+report_checks -path_delay max -group_path_count 20000 -endpoint_path_count 1 -format end \
+  -digits 1 > $reports/sta_units.txt
+
 set macros [open $reports/sta_macros.txt w]
 foreach cell [get_cells -hierarchical -filter "ref_name =~ fakeram*"] {
   puts $macros "[get_full_name $cell] [get_property $cell ref_name]"
