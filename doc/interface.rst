@@ -208,8 +208,8 @@ only presented with ``virt`` set and ``access`` ACC_LOAD. Software must keep
 the 16 entries of a 64 KiB Svnapot range identical, including the AXI response
 their reads get.
 
-A translation reached through a VS leaf with G set (an S leaf with G set when
-``virt`` is clear) serves every ASID of its VMID, or every host context. A
+A translation reached through a VS entry with G set, leaf or pointer (an S
+entry when ``virt`` is clear), serves every ASID of its VMID, or every host context. A
 global range must be mapped alike in every address space that contains it,
 otherwise the answer may come from any of those spaces' mappings.
 
