@@ -11,3 +11,4 @@ dv/tb/tb_pkg.sv
 dv/tb/tb_top.sv
 dv/tb/tb_l2_req_monitor.sv
 dv/tb/tb_epoch_monitor.sv
+dv/tb/tb_hold_monitor.sv

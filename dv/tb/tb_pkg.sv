@@ -169,6 +169,7 @@ package tb_pkg;
   `include "tb_fence_tests.svh"
   `include "tb_l1_tests.svh"
   `include "tb_walk_end_tests.svh"
+  `include "tb_fence_region_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -282,6 +283,10 @@ package tb_pkg;
       end
       "l1_replace_virt": begin
         tb_l1_replace_virt_test test = new(env);
+        return test;
+      end
+      "fence_region": begin
+        tb_fence_region_test test = new(env);
         return test;
       end
       "fence_walk_end": begin

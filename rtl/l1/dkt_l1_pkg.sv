@@ -10,6 +10,18 @@ package dkt_l1_pkg;
   localparam int unsigned SOURCE_SLOT = 1;
   localparam int unsigned SOURCE_FENCE = L1_SLOTS + 1;
 
+  // Largest vs leaf that a translation mode allows. A bare vs stage takes the widest span, as the
+  // walker poison does.
+  typedef enum logic {
+    SPAN_512G = 1'b0,
+    SPAN_1G   = 1'b1
+  } leaf_span_e;
+
+  // page number bits just above each span
+  localparam int unsigned REGION_W = 9;
+  localparam int unsigned REGION_1G_LSB = 18;
+  localparam int unsigned REGION_512G_LSB = 27;
+
   // translate request as held in the slice pipeline
   typedef struct packed {
     logic [REQ_ID_W-1:0] id;
@@ -36,6 +48,7 @@ package dkt_l1_pkg;
     logic hlvx;
     logic vs_active;
     logic g_active;
+    leaf_span_e span;
     logic [PAGE_OFFSET_W-1:0] offset;
     logic [VPN_W-1:0] vpn;
     ctx_bind_t binding;
@@ -93,6 +106,7 @@ package dkt_l1_pkg;
     logic identity;
     logic fault;
     resp_status_e fault_status;
+    leaf_span_e span;
     logic [VPN_W-1:0] vpn;
     ctx_key_t key;
   } req_decode_t;
@@ -115,6 +129,7 @@ package dkt_l1_pkg;
     decode.vs_active = mode_active(req.satp.mode);
     decode.g_active = req.virt && mode_active(req.hgatp.mode);
     decode.identity = !decode.vs_active && !decode.g_active;
+    decode.span = decode.vs_active && req.satp.mode == MODE_SV39 ? SPAN_1G : SPAN_512G;
 
     // address checks
     canonical = req.satp.mode == MODE_SV39 ? (&rs1[XLEN-1:38] || !(|rs1[XLEN-1:38]))
@@ -149,6 +164,23 @@ package dkt_l1_pkg;
       end
     end
     return decode;
+  endfunction
+
+  // The sign bits above the region are left out of the compare. A non-canonical fence address
+  // then marks more slots than it must, never fewer.
+  function automatic logic [REGION_W-1:0] leaf_region(logic [VPN_W-1:0] vpn, leaf_span_e span);
+    return span == SPAN_1G ? vpn[REGION_1G_LSB+:REGION_W] : vpn[REGION_512G_LSB+:REGION_W];
+  endfunction
+
+  // an address fence reaches a miss only within the largest leaf of its mode
+  function automatic logic probe_reaches(va_probe_t probe, req_attr_t attr);
+    return probe.valid
+        && (probe.vmid_mask[attr.binding.vmid_idx] || probe.ctx_mask[attr.binding.ctx_idx])
+        && leaf_region(probe.vpn, attr.span) == leaf_region(attr.vpn, attr.span);
+  endfunction
+
+  function automatic logic kill_reaches(ctx_kill_t kill, ctx_bind_t binding);
+    return kill.valid && (kill.vmid_mask[binding.vmid_idx] || kill.ctx_mask[binding.ctx_idx]);
   endfunction
 
   // response for a translation that was looked up or walked

@@ -185,6 +185,7 @@ module dkt_l1_slice
     s2_d.attr.hlvx = s1_q.hlvx;
     s2_d.attr.vs_active = decode.vs_active;
     s2_d.attr.g_active = decode.g_active;
+    s2_d.attr.span = decode.span;
     s2_d.attr.offset = s1_q.rs1[PAGE_OFFSET_W-1:0];
     s2_d.attr.vpn = decode.vpn;
     s2_d.attr.binding = ctx_bind;

@@ -111,6 +111,8 @@ module dkt_l1_slots
   slot_vec_t src_walk;
   slot_vec_t result_write;
   slot_vec_t to_force;
+  slot_vec_t killed;
+  slot_vec_t probed;
   slot_vec_t mark;
   slot_vec_t send;
   slot_vec_t send_grant;
@@ -126,6 +128,8 @@ module dkt_l1_slots
   logic secondary;
   logic new_gets;
   logic new_walk;
+  logic new_killed;
+  logic new_probed;
   logic mark_new;
   logic send_found;
   logic l2_free;
@@ -138,8 +142,8 @@ module dkt_l1_slots
   logic fill_mark;
   logic epoch_ok;
   logic [NUM_CUR-1:0] cur_hit;
-  logic [VMID_ENTRIES-1:0] mark_vmid;
-  logic [CTX_ENTRIES-1:0] mark_ctx;
+  logic [VPN_W-1:0] fill_span;
+  logic fill_probed;
   walk_result_t l2_result;
   send_view_t [L1_SLOTS-1:0] send_views;
   send_view_t send_view;
@@ -169,8 +173,9 @@ module dkt_l1_slots
     assign check[slot] = check_attr(attr_q[slot], result_q[slot]);
     assign to_force[slot] = !from_walk_q[slot] && check[slot].status == RESP_GUEST_PAGE_FAULT;
 
-    assign mark[slot] = mark_vmid[attr_q[slot].binding.vmid_idx]
-                     || mark_ctx[attr_q[slot].binding.ctx_idx];
+    assign killed[slot] = kill_reaches(kill_i, attr_q[slot].binding);
+    assign probed[slot] = probe_reaches(va_probe_i, attr_q[slot]);
+    assign mark[slot] = killed[slot] || probed[slot];
 
     // a result formed before a covering fence is dropped and looked up again, unless it is
     // already on the core port
@@ -319,13 +324,10 @@ module dkt_l1_slots
   assign l2_req_valid_o = l2_valid_q;
   assign l2_req_o = l2_req_q;
 
-  // no-fill marks of kills and probes on this edge
-  assign mark_vmid = (kill_i.valid ? kill_i.vmid_mask : '0)
-                   | (va_probe_i.valid ? va_probe_i.vmid_mask : '0);
-  assign mark_ctx = (kill_i.valid ? kill_i.ctx_mask : '0)
-                  | (va_probe_i.valid ? va_probe_i.ctx_mask : '0);
-  assign mark_new = mark_vmid[alloc_i.attr.binding.vmid_idx]
-                 || mark_ctx[alloc_i.attr.binding.ctx_idx];
+  // no-fill mark of a miss allocated on the edge of a kill or probe
+  assign new_killed = kill_reaches(kill_i, alloc_i.attr.binding);
+  assign new_probed = probe_reaches(va_probe_i, alloc_i.attr);
+  assign mark_new = new_killed || new_probed;
 
   // refill select, one per cycle, a slot that has answered is held until its refill is taken
   dkt_rr_arb #(
@@ -360,7 +362,12 @@ module dkt_l1_slots
   // a probe takes the compare port of the array, so the refill waits one cycle, and it is
   // dropped when a second probe follows
   assign fill_hold = fill_valid_q && va_probe_i.valid && !fill_retry_q;
-  assign fill_mark = mark_vmid[fill_q.binding.vmid_idx] || mark_ctx[fill_q.binding.ctx_idx];
+  assign fill_span = size_mask(fill_q.data.vs_size);
+  assign fill_probed = va_probe_i.valid
+                    && (va_probe_i.vmid_mask[fill_q.binding.vmid_idx]
+                     || va_probe_i.ctx_mask[fill_q.binding.ctx_idx])
+                    && ((fill_q.vpn ^ va_probe_i.vpn) & fill_span) == '0;
+  assign fill_mark = kill_reaches(kill_i, fill_q.binding) || fill_probed;
 
   // refill checks against the live contexts and epochs
   assign fill_kill = kill_i.valid && (kill_i.vmid_mask[fill_q.binding.vmid_idx]
