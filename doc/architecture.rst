@@ -166,9 +166,12 @@ Kill and probe (dkt_ctx to the arrays and walkers)
    An entry matches when its VMID or context bit is set (global entries only
    when ``with_global`` is set) and the probe page falls in the entry's VS
    leaf. A walker matches at its VS leaf size, or before the leaf at the size
-   of the VS level it has reached. Every outstanding miss slot of a matching
-   context is marked no-fill, whatever its address. ``gpa_probe`` does the
-   same for G-stage entries by guest-physical page.
+   of the VS level it has reached. An outstanding miss slot of a matching
+   context is marked no-fill when its page and the probe page agree in the
+   nine page bits above the largest VS leaf of the slot's mode (``vpn[26:18]``
+   for Sv39, ``vpn[35:27]`` for Sv48 and a bare VS stage). ``gpa_probe`` does
+   the same for G-stage entries by guest-physical page, and marks no slot,
+   because the VS epoch advance of its fence kills every slot of the VMID.
 
 Scrub (dkt_scrub to dkt_l2, dkt_gtlb, dkt_ctx)
    dkt_scrub pulses ``sweep_start`` (dkt_ctx copies every epoch into its

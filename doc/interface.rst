@@ -359,8 +359,8 @@ Take effect
    request that raised the hold or not. The hold is raised while, in any
    instance of the tree, a walk has been restarted ``RESTART_LIMIT`` times
    and has not ended, or a translation has been looked up again
-   ``RESTART_LIMIT`` times because fences made its result stale, and has not
-   been answered. After a walk at the limit ends, the hold stays raised until
+   ``RESTART_LIMIT`` times because fences that reach it (see below) made its
+   result stale, and has not been answered. After a walk at the limit ends, the hold stays raised until
    every translation that its result reached has been answered, so it rises
    once for such a miss. Fences already handshaken, applies of broadcast fences and
    their acks go on. In the instance that raised the hold it takes effect in
@@ -369,6 +369,52 @@ Take effect
    In the other instances it takes effect within 4 cycles per link hop plus
    the time that each hop waits for a response-class credit, which is 16
    cycles in a tree two hops deep with credits returned at once.
+
+Fences that reach a translation in flight
+   A fence reaches a translation that is outstanding when the fence takes
+   effect if the fence can remove what that translation is about to return.
+   A reached translation is looked up again and is not filled into the L1.
+   Other translations are answered from the lookup or walk already under
+   way. A context fence reaches every outstanding translation of the
+   contexts it kills. An hfence.gvma with an address reaches every
+   outstanding translation of its VMID, because the fenced guest-physical
+   page may be any VS table page or the final page of a walk, and the
+   translation does not show which pages those are.
+
+   An address fence (sfence.vma or hfence.vvma with rs1 other than x0) orders
+   stores to the leaf entries of its address only, as the privileged
+   architecture states (The RISC-V Instruction Set Manual, Volume II:
+   Privileged Architecture, sections Supervisor Memory-Management Fence
+   Instruction and Hypervisor Memory-Management Fence Instructions). A
+   combined translation of address X uses one VS leaf, which is never larger
+   than the largest leaf of its mode, and G-stage leaves, which only
+   hfence.gvma orders. An address fence therefore reaches an outstanding
+   translation of a context it matches only when the fenced address and the
+   translation's address lie in one region of the size below.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 30 25 45
+
+      * - satp or vsatp mode of the translation
+        - Region
+        - Bits compared
+      * - Sv39
+        - 1 GiB
+        - ``rs1[38:30]``
+      * - Sv48
+        - 512 GiB
+        - ``rs1[47:39]``
+      * - Bare, with hgatp active
+        - 512 GiB
+        - ``rs1[47:39]``
+
+   The bits above the region are not compared, so a fence address that is
+   not canonical may reach more translations than it needs to, never fewer.
+   When a context that the address fence matches holds an L2 entry smaller
+   than its VS leaf, the fence also advances that context's epoch (the VS
+   epoch of the VMID when the entry is global), and it then reaches every
+   outstanding translation of that context (or VMID) as a context fence does.
 
 Fills
    No array of the block holds a translation from a walk that read a

@@ -167,6 +167,16 @@ that started before the fence is found whether or not the tables changed.
      - A continuous address-fence stream on pages of one 2M region while
        seven cores look up other pages of that region in the L2. Prints the
        worst lookup latency and fails one past the response bound.
+   * - fence_region
+     - A stream of address fences from core 0 (hfence.vvma and sfence.vma,
+       with and without ASID) on pages outside the region of every looked-up
+       page, 1 GiB away in an Sv39-over-Sv39x4 guest and a host Sv39 context
+       and 512 GiB away in an Sv48-over-Sv48x4 guest, while cores 1 to 7
+       look up 4K pages of those regions once each, half of them L2 hits and
+       half walks. Fails when a core makes more L2 lookups than translations,
+       when the relookup unit counts a relookup or raises the restart hold,
+       or when fewer than 200 fences take effect while a lookup of their
+       context is outstanding.
    * - fence_random
      - Random traffic as in random with fences of every form and broadcast
        bit on every core, and a leaf change (VS, host or G) every 40 requests,

@@ -172,10 +172,12 @@ package dkt_l1_pkg;
     return span == SPAN_1G ? vpn[REGION_1G_LSB+:REGION_W] : vpn[REGION_512G_LSB+:REGION_W];
   endfunction
 
-  // an address fence reaches a miss only within the largest leaf of its mode
+  // An address fence reaches a miss only within the largest leaf of its mode. The VMID term is
+  // needed for global leaves, which a fence with an ASID leaves alone.
   function automatic logic probe_reaches(va_probe_t probe, req_attr_t attr);
     return probe.valid
-        && (probe.vmid_mask[attr.binding.vmid_idx] || probe.ctx_mask[attr.binding.ctx_idx])
+        && (probe.ctx_mask[attr.binding.ctx_idx]
+         || (probe.with_global && probe.vmid_mask[attr.binding.vmid_idx]))
         && leaf_region(probe.vpn, attr.span) == leaf_region(attr.vpn, attr.span);
   endfunction
 
