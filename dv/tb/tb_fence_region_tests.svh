@@ -5,7 +5,7 @@ class tb_hold_probe;
 
   static function void sample (logic hold, int count);
     if (hold) hold_cycles++;
-    relookups += count;
+    relookups += longint'(count);
   endfunction
 endclass
 
@@ -65,8 +65,10 @@ class tb_fence_region_test extends tb_fence_base;
   // Fence addresses differ from the region in bits just above the span, below the sign bit,
   // so they stay canonical.
   function longint unsigned far_address(int s, int step);
-    longint unsigned flip = longint'(1 + step % 7) << span_shift[s];
-    return (base[s] ^ flip) + (longint'(step % PAGES) << 12);
+    int away = 1 + step % 7;
+    int page = step % PAGES;
+    longint unsigned flip = longint'(away) << span_shift[s];
+    return (base[s] ^ flip) + (longint'(page) << 12);
   endfunction
 
   function core_req_t far_fence(int s, int step);
