@@ -360,8 +360,9 @@ Take effect
    instance of the tree, a walk has been restarted ``RESTART_LIMIT`` times
    and has not ended, or a translation has been looked up again
    ``RESTART_LIMIT`` times because fences that reach it (see below) made its
-   result stale, and has not been answered. After a walk at the limit ends, the hold stays raised until
-   every translation that its result reached has been answered, so it rises
+   result stale, and has not been answered. After a walk at the limit ends,
+   the hold stays raised until every translation that its result reached has
+   been answered, so it rises
    once for such a miss. Fences already handshaken, applies of broadcast fences and
    their acks go on. In the instance that raised the hold it takes effect in
    the cycle after the restart or the handshake of the L2 lookup that
@@ -373,7 +374,8 @@ Take effect
 Fences that reach a translation in flight
    A fence reaches a translation that is outstanding when the fence takes
    effect if the fence can remove what that translation is about to return.
-   A reached translation is looked up again and is not filled into the L1.
+   A reached translation is looked up again, unless its response is already
+   valid on the port, and is not filled into the L1.
    Other translations are answered from the lookup or walk already under
    way. A context fence reaches every outstanding translation of the
    contexts it kills. An hfence.gvma with an address reaches every
@@ -390,7 +392,9 @@ Fences that reach a translation in flight
    than the largest leaf of its mode, and G-stage leaves, which only
    hfence.gvma orders. An address fence therefore reaches an outstanding
    translation of a context it matches only when the fenced address and the
-   translation's address lie in one region of the size below.
+   translation's address lie in one region of the size below. With rs2 x0
+   it matches every context of the VMID, and with an ASID only the contexts
+   of that ASID.
 
    .. list-table::
       :header-rows: 1
