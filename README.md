@@ -100,7 +100,7 @@ figures on `MEASURE` lines.
 | Eight cores fencing in one cycle, each from its own handshake | at most 2 cycles | 2 | `fence_all_cores` |
 | Eight cores fencing in one cycle with x0 forms (hfence.gvma, hfence.vvma, sfence.vma with V set and clear, broadcast), each from its own handshake | at most 2 cycles | 2 | `fence_x0_all_cores` |
 | 512 hfence.gvma gpa on one VMID with fills between, and another VMID's fences meanwhile | at most 2 cycles | 2 and 2 | `fence_burst` |
-| Worst lookup latency under an address fence every cycle on the same banks | within the response bound (9,472) | 290 (1.53 lookups per cycle) | `fence_stream` |
+| Worst lookup latency under an address fence every cycle on the same banks | within the response bound (9,472) | 274 (1.48 lookups per cycle) | `fence_stream` |
 | Epoch wraps under lookup traffic on every core, with every response and fence in its bound | no hang | 4 VS wraps (and 1 G wrap on seed 2) in about 1,030 fences | `epoch_wrap` |
 | Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 67.6% translated, no mismatch | `random` |
 
