@@ -169,11 +169,11 @@ that started before the fence is found whether or not the tables changed.
        worst lookup latency and fails one past the response bound.
    * - fence_region
      - A stream of address fences from core 0 (hfence.vvma and sfence.vma,
-       with and without ASID) on pages in another 1 GiB region of an
-       Sv39-over-Sv39x4 guest and a host Sv39 context, and in another 512 GiB
-       region of an Sv48-over-Sv48x4 guest, while cores 1 to 7
-       look up 4K pages of those regions once each, half of them L2 hits and
-       half walks. Fails when a core makes more L2 lookups than translations,
+       with and without ASID) while cores 1 to 7 look up the 4K pages of one
+       2M region of each context once each, half of them L2 hits and half
+       walks. The fenced pages lie in another 1 GiB region of the
+       Sv39-over-Sv39x4 guest and the host Sv39 context, and in another
+       512 GiB region of the Sv48-over-Sv48x4 guest. Fails when a core makes more L2 lookups than translations,
        when the relookup unit counts a relookup or raises the restart hold,
        or when fewer than 200 fences take effect while a lookup of their
        context is outstanding.
