@@ -54,7 +54,7 @@ model:
 	scripts/model $(BUILD_DIR)
 
 mutants:
-	scripts/run_mutants --build-dir $(BUILD_DIR) --timeout $(TEST_TIMEOUT)
+	scripts/run_mutants --build-dir $(BUILD_DIR) --timeout $(TEST_TIMEOUT) --jobs $(JOBS)
 
 synth:
 	scripts/synth $(BUILD_DIR) $(JOBS)
