@@ -64,7 +64,8 @@ What is not yet done or not yet measured is listed under known issues below.
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
 rumur for the models and OpenROAD-flow-scripts for synthesis. `bash .ci/run`
 installs what is missing from apt and runs the checks that CI runs (lint,
-elab, test, coverage, formal, mutants).
+elab, test, coverage, formal, mutants). Lint and elab run beside test,
+because each of them is a single process.
 
 | Command | What it does |
 |---|---|
@@ -79,8 +80,13 @@ elab, test, coverage, formal, mutants).
 
 `make test` starts the longest builds first (`dv/tree`, `dv/unit/walk`,
 `dv/tb`) and runs the tests of each directory as soon as its own build is
-done, within one pool of `JOBS` jobs. A `BUILT` line gives the time of each
-build, split into the Verilator run and the C++ compile.
+done. Verilator runs, C++ compile jobs and test runs all take their slots
+from one GNU make jobserver of `JOBS` tokens, so a long build uses the jobs
+that the others leave free. A `BUILT` line gives the time of each build,
+split into the Verilator run and the make run that compiles the model.
+Models are compiled with `-O1`. `make mutants` builds each test directory once for the baseline runs,
+starts every row at once on one jobserver of `JOBS` tokens, and compiles its
+models with `-O0`, because a mutant run is short and its build is not.
 
 ## Measured results
 
