@@ -84,9 +84,10 @@ done. Verilator runs, C++ compile jobs and test runs all take their slots
 from one GNU make jobserver of `JOBS` tokens, so a long build uses the jobs
 that the others leave free. A `BUILT` line gives the time of each build,
 split into the Verilator run and the make run that compiles the model.
-Models are compiled with `-O1`. `make mutants` builds each test directory once for the baseline runs,
-starts every row at once on one jobserver of `JOBS` tokens, and compiles its
-models with `-O0`, because a mutant run is short and its build is not.
+Models are compiled with `-O1`. `make mutants` builds each test directory
+once for the baseline runs, starts every row at once on one jobserver of
+`JOBS` tokens, and compiles its models with `-O0`, because a mutant run is
+short and its build is not.
 
 ## Measured results
 
