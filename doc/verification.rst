@@ -216,6 +216,29 @@ that started before the fence is found whether or not the tables changed.
        page, or a VS 2M leaf over G-stage 4K pages fenced at another page of
        the leaf. The walked page is then translated on the walking core and on
        a core that never held it, and both must see the new leaf.
+   * - fence_inner_page
+     - A combined entry smaller than its VS leaf (VS 2M, 1G and 512G leaves
+       over G-stage 4K, 64K and 1G pages, Sv39 and Sv48) is filled into one
+       core's L1 and into the L2. The VS leaf is changed, and an address fence
+       from that core names another combined page of the same leaf, at five
+       places in the leaf, in six forms (hfence.vvma and sfence.vma with V
+       set, hfence.vvma with V clear, each with and without an ASID). The page
+       is then translated on the fencing core and on a core that never held
+       it, and both must see the new leaf. The same check follows a fence
+       handshaken in every cycle from 6 cycles before to 30 cycles after the
+       answer of a walk whose walk caches were all cold.
+   * - fence_fill_wait
+     - Four cores keep the walked page's 4K bank busy with L2 hits of another
+       VM (pages of the same 2M region that share VA bits 16 and 12), and on
+       the second seed a fifth core adds address fences of a third VM on those
+       pages, whose probes go ahead of fills. A fence of the walked VM
+       (hfence.gvma x0 and gpa with a VMID, hfence.vvma x0 with and without an
+       ASID, hfence.vvma va with and without an ASID) follows a clean-up by
+       the same form, so a context epoch it names is unused, and is
+       handshaken in every cycle from 8 cycles before the walk's leaf read to
+       40 cycles after its answer, after a change of the leaf. The page is
+       then translated on the walking core and on a core that never held it,
+       and both must see the new leaf.
    * - l1_hit_global
      - Lookups per cycle at L1 hit as in l1_hit_rate with V alternating, with
        every leaf global in both the host and the guest context of each

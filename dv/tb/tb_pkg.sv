@@ -169,6 +169,7 @@ package tb_pkg;
   `include "tb_fence_tests.svh"
   `include "tb_l1_tests.svh"
   `include "tb_walk_end_tests.svh"
+  `include "tb_fence_inner_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -286,6 +287,14 @@ package tb_pkg;
       end
       "fence_walk_end": begin
         tb_fence_walk_end_test test = new(env);
+        return test;
+      end
+      "fence_inner_page": begin
+        tb_fence_inner_page_test test = new(env);
+        return test;
+      end
+      "fence_fill_wait": begin
+        tb_fence_fill_wait_test test = new(env);
         return test;
       end
       default: return null;
