@@ -1,7 +1,8 @@
 // an address fence at another page of a vs superpage than the combined entry held in the l1 and l2
 class tb_fence_inner_page_test extends tb_fence_base;
-  localparam int SHAPES = 10;
-  localparam int FORMS = 6;
+  localparam int SHAPES = 11;
+  localparam int FORMS = 8;
+  localparam int GUEST_FORMS = 6;
   localparam int SPOTS = 5;
   localparam int HOME_CORE = 2;
   localparam int COLD_CORE = 6;
@@ -9,6 +10,7 @@ class tb_fence_inner_page_test extends tb_fence_base;
   localparam int RACE_AFTER = 30;
 
   typedef struct {
+    bit host;
     int mode;
     int vs_size;
     int g_size;
@@ -27,8 +29,9 @@ class tb_fence_inner_page_test extends tb_fence_base;
   longint unsigned base[SHAPES];
   longint passes;
 
-  function shape_t shape(int mode, int vs_size, int g_size);
+  function shape_t shape(int mode, int vs_size, int g_size, bit host = 1'b0);
     shape_t value;
+    value.host = host;
     value.mode = mode;
     value.vs_size = vs_size;
     value.g_size = g_size;
@@ -46,6 +49,8 @@ class tb_fence_inner_page_test extends tb_fence_base;
   function new(tb_env test_env);
     super.new(test_env);
     passes = 0;
+
+    // a host 512G leaf is held as 1G entries, so its g size reads 1G
     shapes = '{
         shape(8, PAGE_2M, PAGE_4K),
         shape(8, PAGE_2M, PAGE_64K),
@@ -56,7 +61,8 @@ class tb_fence_inner_page_test extends tb_fence_base;
         shape(9, PAGE_1G, PAGE_4K),
         shape(9, PAGE_1G, PAGE_64K),
         shape(9, PAGE_512G, PAGE_1G),
-        shape(9, PAGE_512G, PAGE_4K)
+        shape(9, PAGE_512G, PAGE_4K),
+        shape(9, PAGE_512G, PAGE_1G, 1'b1)
     };
     forms = '{
         form(OP_HFENCE_VVMA, 1, 0),
@@ -64,7 +70,9 @@ class tb_fence_inner_page_test extends tb_fence_base;
         form(OP_SFENCE_VMA, 1, 0),
         form(OP_SFENCE_VMA, 1, 1),
         form(OP_HFENCE_VVMA, 0, 0),
-        form(OP_HFENCE_VVMA, 0, 1)
+        form(OP_HFENCE_VVMA, 0, 1),
+        form(OP_SFENCE_VMA, 0, 0),
+        form(OP_SFENCE_VMA, 0, 1)
     };
   endfunction
 
@@ -89,10 +97,12 @@ class tb_fence_inner_page_test extends tb_fence_base;
 
   virtual function void build();
     foreach (shapes[s]) begin
-      vs[s]   = guest_space(shapes[s].mode, shapes[s].mode, PAGE_4K, g[s]);
+      g[s] = -1;
+      vs[s] = shapes[s].host ? host_space(shapes[s].mode) :
+          guest_space(shapes[s].mode, shapes[s].mode, PAGE_4K, g[s]);
       base[s] = dkt_dpi_map_random(vs[s], shapes[s].vs_size, VS_RWX);
       check_address(base[s], $sformatf("the %s leaf", size_name(shapes[s].vs_size)));
-      if (base[s] == NO_ADDRESS) continue;
+      if (base[s] == NO_ADDRESS || shapes[s].host) continue;
       if (dkt_dpi_cover(vs[s], looked_up(s), shapes[s].g_size, G_RWX) < 0)
         tb_log::error($sformatf(
                       "test setup: g %s page under the %s leaf",
@@ -107,6 +117,8 @@ class tb_fence_inner_page_test extends tb_fence_base;
   endfunction
 
   function string shape_name(int s);
+    if (shapes[s].host)
+      return $sformatf("host %s %s", mode_name(shapes[s].mode, 1'b0), size_name(shapes[s].vs_size));
     return $sformatf(
         "%s vs %s over g %s",
         mode_name(
@@ -125,7 +137,7 @@ class tb_fence_inner_page_test extends tb_fence_base;
   function core_req_t inner_fence(int s, int f, longint unsigned va);
     core_req_t req = fence(vs[s], forms[f].op, 1'b0, va, forms[f].rs2_x0);
     req.virt = forms[f].virt;
-    if (!forms[f].virt) req.satp = '0;
+    if (!forms[f].virt && forms[f].op == OP_HFENCE_VVMA) req.satp = '0;
     return req;
   endfunction
 
@@ -217,7 +229,9 @@ class tb_fence_inner_page_test extends tb_fence_base;
       longint unsigned count = bytes(shapes[s].vs_size) / combined(s);
       longint unsigned spots[SPOTS] = '{0, 1, 5, count / 2 + 1, count - 1};
       if (base[s] == NO_ADDRESS) continue;
-      foreach (forms[f]) foreach (spots[i]) if (!env.hung) settled(s, f, spots[i]);
+      foreach (forms[f])
+      if ((f >= GUEST_FORMS) == shapes[s].host)
+        foreach (spots[i]) if (!env.hung) settled(s, f, spots[i]);
     end
 
     foreach (race_shapes[r])
