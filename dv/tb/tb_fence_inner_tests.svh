@@ -7,7 +7,9 @@ class tb_fence_inner_page_test extends tb_fence_base;
   localparam int HOME_CORE = 2;
   localparam int COLD_CORE = 6;
   localparam int RACE_BEFORE = 6;
-  localparam int RACE_AFTER = 30;
+  localparam int RACE_AFTER = 40;
+  localparam int RACES = 2;
+  localparam int CROWD = 6;
 
   typedef struct {
     bit host;
@@ -27,6 +29,9 @@ class tb_fence_inner_page_test extends tb_fence_base;
   int vs[SHAPES];
   int g[SHAPES];
   longint unsigned base[SHAPES];
+  int race_shapes[RACES];
+  int crowd_vs[RACES][CROWD];
+  longint unsigned crowd_page[RACES][CROWD];
   longint passes;
 
   function shape_t shape(int mode, int vs_size, int g_size, bit host = 1'b0);
@@ -49,6 +54,7 @@ class tb_fence_inner_page_test extends tb_fence_base;
   function new(tb_env test_env);
     super.new(test_env);
     passes = 0;
+    race_shapes = '{4, 2};
 
     // a host 512G leaf is held as 1G entries, so its g size reads 1G
     shapes = '{
@@ -114,6 +120,27 @@ class tb_fence_inner_page_test extends tb_fence_base;
                       )
                       ));
     end
+
+    // vms of the same shape whose cold walks end just ahead of the raced one
+    foreach (race_shapes[r])
+    foreach (crowd_vs[r][i]) begin
+      int s = race_shapes[r];
+      int crowd_g;
+      longint unsigned leaf_base;
+      crowd_vs[r][i] = guest_space(shapes[s].mode, shapes[s].mode, PAGE_4K, crowd_g);
+      leaf_base = dkt_dpi_map_random(crowd_vs[r][i], shapes[s].vs_size, VS_RWX);
+      check_address(leaf_base, "a crowd leaf");
+      crowd_page[r][i] = leaf_base + 64'h5000;
+      if (leaf_base != NO_ADDRESS && dkt_dpi_cover(
+              crowd_vs[r][i], crowd_page[r][i], shapes[s].g_size, G_RWX
+          ) < 0)
+        tb_log::error("test setup: g page of a crowd leaf");
+    end
+  endfunction
+
+  function int crowd_core(int i);
+    int cores[CROWD] = '{0, 1, 3, 4, 5, 7};
+    return cores[i];
   endfunction
 
   function string shape_name(int s);
@@ -183,13 +210,25 @@ class tb_fence_inner_page_test extends tb_fence_base;
     check_after(s, name, version);
   endtask
 
-  // the fence handshake swept over the end of a walk whose walk caches were all cold
-  task race(int s, int f, int offset, output longint answer);
+  // the fence handshake swept over the end of a walk whose walk caches were all cold. With a
+  // crowd, cold walks of other vms end just before it, so its commit waits behind theirs.
+  task race(int r, bit crowded, int f, int offset, output longint answer);
+    int s = race_shapes[r];
     longint unsigned x = looked_up(s);
     longint unsigned leaf = leaf_addr(vs[s], x);
     core_req_t fence_req = inner_fence(s, f, base[s] + 64'h80);
-    core_req_t clean = fence(vs[s], OP_HFENCE_GVMA, 1'b1, 0, 1'b0);
-    string name = $sformatf("%s, %s offset %0d", shape_name(s), fence_name(fence_req), offset);
+    core_req_t clean = fence(vs[s], OP_HFENCE_GVMA, 1'b1, 0, crowded);
+    string name = $sformatf(
+        "%s%s, %s offset %0d",
+        shape_name(
+            s
+        ),
+        crowded ? " crowded" : "",
+        fence_name(
+            fence_req
+        ),
+        offset
+    );
     tb_item first;
     longint start;
     int version;
@@ -198,7 +237,21 @@ class tb_fence_inner_page_test extends tb_fence_base;
     void'(send(COLD_CORE, clean, {name, " clean-up"}));
     drain({name, " clean-up"});
     clear_reads();
-    start = env.cycle + 4;
+    start = env.cycle + 6;
+    if (crowded)
+      foreach (crowd_vs[r][i])
+        void'(send_at(
+            crowd_core(
+                i
+            ),
+            request(
+                crowd_vs[r][i], crowd_page[r][i] + 64'h40, ACC_LOAD
+            ),
+            {
+              name, " crowd"
+            },
+            start - 2
+        ));
     first = send_at(HOME_CORE, request(vs[s], x + 64'h40, ACC_LOAD), {name, " first"}, start);
     if (offset < 0) begin
       drain(name);
@@ -221,7 +274,6 @@ class tb_fence_inner_page_test extends tb_fence_base;
   endtask
 
   virtual task body();
-    int race_shapes[2] = '{4, 2};
     quiet_memory(3);
     env.log_reads = 1'b1;
 
@@ -235,18 +287,25 @@ class tb_fence_inner_page_test extends tb_fence_base;
     end
 
     foreach (race_shapes[r])
-      for (int f = 0; f < 2 && !env.hung; f++) begin
-        int s = race_shapes[r];
-        longint answer;
-        longint seen;
-        race(s, f, -1, answer);
-        race(s, f, -1, answer);
-        tb_log::info($sformatf(
-                     "%s cold walk answered %0d cycles after its handshake", shape_name(s), answer
-                     ));
-        for (int offset = int'(answer) - RACE_BEFORE; offset <= int'(answer) + RACE_AFTER; offset++)
-        if (!env.hung) race(s, f, offset, seen);
-      end
+      for (int crowded = 0; crowded < 2; crowded++)
+        for (int f = 0; f < 2 && !env.hung; f++) begin
+          longint answer;
+          longint seen;
+          race(r, crowded[0], f, -1, answer);
+          race(r, crowded[0], f, -1, answer);
+          tb_log::info($sformatf(
+                       "%s%s: the raced walk answered %0d cycles after its handshake",
+                       shape_name(
+                           race_shapes[r]
+                       ),
+                       crowded != 0 ? " crowded" : "",
+                       answer
+                       ));
+          for (
+              int offset = int'(answer) - RACE_BEFORE; offset <= int'(answer) + RACE_AFTER; offset++
+          )
+          if (!env.hung) race(r, crowded[0], f, offset, seen);
+        end
     tb_log::measure("fence_inner_page_passes", $sformatf("%0d", passes));
   endtask
 endclass
