@@ -218,15 +218,18 @@ that started before the fence is found whether or not the tables changed.
        a core that never held it, and both must see the new leaf.
    * - fence_inner_page
      - A combined entry smaller than its VS leaf (VS 2M, 1G and 512G leaves
-       over G-stage 4K, 64K and 1G pages, Sv39 and Sv48) is filled into one
-       core's L1 and into the L2. The VS leaf is changed, and an address fence
-       from that core names another combined page of the same leaf, at five
-       places in the leaf, in six forms (hfence.vvma and sfence.vma with V
-       set, hfence.vvma with V clear, each with and without an ASID). The page
-       is then translated on the fencing core and on a core that never held
-       it, and both must see the new leaf. The same check follows a fence
-       handshaken in every cycle from 6 cycles before to 30 cycles after the
-       answer of a walk whose walk caches were all cold.
+       over G-stage 4K, 64K and 1G pages, Sv39 and Sv48, and a host Sv48
+       512G leaf) is filled into one core's L1 and into the L2. The leaf is
+       changed, and an address fence from that core names another combined
+       page of the same leaf, at five places in the leaf, in six guest forms
+       (hfence.vvma and sfence.vma with V set, hfence.vvma with V clear, each
+       with and without an ASID) or the two host forms. The page is then
+       translated on the fencing core and on a core that never held it, and
+       both must see the new leaf. The same check follows a fence handshaken
+       in every cycle from 6 cycles before to 40 cycles after the answer of a
+       walk whose walk caches were all cold, alone and with cold walks of six
+       other VMs ending just ahead of it, so that its commit waits behind
+       theirs.
    * - fence_fill_wait
      - Four cores keep the walked page's 4K bank busy with L2 hits of another
        VM (pages of the same 2M region that share VA bits 16 and 12), and on
