@@ -175,7 +175,7 @@ still fails.
 |---|---|
 | Address fences on other pages | An address fence marks every outstanding miss slot of its context, whatever the slot's page, and a marked slot drops an L2 hit and looks up again. Such relookups count toward the restart hold, so a stream of address fences can hold the fences of every core while translations of that context are outstanding. |
 | Whole-block timing not measured | `make synth` has mapped the whole block (see the measured results), but its slow-corner timing of the netlist had not finished when the figures were taken, so worst slack and the worst endpoints by unit are known only from the unit runs. Those come from synthesis before placement, with no wire load and with high-fanout nets unbuffered: the worst path of dkt_l2_bank ends in one gate driving the set address of the eight way RAMs and a register (17 loads, 530 ps). Paths between units are estimated from unit segments only. Layout and the gate-level check have not been run. |
-| Mutants | 27 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M27 survive `fence_walk_end`, the address fence swept over the end of a walk, and have no killing test yet. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
+| Mutants | 29 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 is killed by `fence_inner_page`, where the fencing core keeps the old translation of a 4K or 64K combined entry under a VS 2M or 1G leaf after an hfence.vvma with an ASID at another page of the leaf. M27 is killed by `fence_fill_wait` on its second seed, where address fences of a third VM hold the walk's L2 fill behind their probes and the FillHeld assertion of dkt_l2 fires. The first seed, with lookups of another VM only, passes on that mutant, because those lookups do not hold the fill long enough. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
