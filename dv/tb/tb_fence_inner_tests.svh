@@ -210,8 +210,8 @@ class tb_fence_inner_page_test extends tb_fence_base;
     check_after(s, name, version);
   endtask
 
-  // the fence handshake swept over the end of a walk whose walk caches were all cold. With a
-  // crowd, cold walks of other vms end just before it, so its commit waits behind theirs.
+  // the fence handshake swept over the end of a walk whose walk caches were all cold, and with a
+  // crowd cold walks of other vms end just before it, so its commit waits behind theirs
   task race(int r, bit crowded, int f, int offset, output longint answer);
     int s = race_shapes[r];
     longint unsigned x = looked_up(s);
