@@ -26,6 +26,7 @@ package tb_tree_pkg;
   `include "tb_tree_test.svh"
   `include "tb_tree_fence_tests.svh"
   `include "tb_tree_race_tests.svh"
+  `include "tb_tree_stress_tests.svh"
 
   function automatic tb_tree_test create_tree_test(string name, tb_tree_env env);
     case (name)
@@ -67,6 +68,14 @@ package tb_tree_pkg;
       end
       "tree_reset": begin
         tb_tree_reset_test test = new(env);
+        return test;
+      end
+      "bcast_flood": begin
+        tb_bcast_flood_test test = new(env);
+        return test;
+      end
+      "bcast_walk_mix": begin
+        tb_bcast_walk_mix_test test = new(env);
         return test;
       end
       default: return null;

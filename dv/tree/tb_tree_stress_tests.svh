@@ -1,0 +1,361 @@
+// shared by the flood and walk-mix tests
+class tb_tree_stress_test extends tb_bcast_random_test;
+  // cycles from a hold message on a link to the stop of new fences at either end
+  localparam int HOLD_REACH = 4;
+
+  int peak_tags[NUM_INSTANCES];
+  longint holds_checked;
+  longint checked_until;
+
+  function new(tb_tree_env tree_env);
+    super.new(tree_env);
+    foreach (peak_tags[i]) peak_tags[i] = 0;
+    holds_checked = 0;
+    checked_until = 0;
+  endfunction
+
+  // broadcast fences accepted and not yet answered, per origin
+  function void watch_tags();
+    int open[NUM_INSTANCES];
+    foreach (open[i]) open[i] = 0;
+    foreach (tree.fences[f])
+    if (tree.fences[f].broadcast && tree.fences[f].accepted && !tree.fences[f].answered)
+      open[tree.fences[f].origin]++;
+    foreach (open[i]) if (open[i] > peak_tags[i]) peak_tags[i] = open[i];
+  endfunction
+
+  // A raised hold on a link holds every new core fence at both of its ends: at the receiver from
+  // HOLD_REACH cycles after the rise until the fall arrives, and at the sender from HOLD_REACH
+  // cycles after the rise until HOLD_REACH cycles before the fall, because a sender may take a
+  // fence in the cycle in which it decides to send the fall. Spans that rose before the last
+  // call were checked by it.
+  function void check_hold_spans(string what);
+    foreach (LINK_PARENT[l])
+    for (int direction = 0; direction < 2; direction++) begin
+      bit upward = direction[0];
+      int receiver = upward ? LINK_PARENT[l] : LINK_CHILD[l];
+      int sender = upward ? LINK_CHILD[l] : LINK_PARENT[l];
+      longint reach = longint'(HOLD_REACH);
+      longint rise = -1;
+      longint spans[$];
+      foreach (tree.protocol.hold_cycle[l][upward][h]) begin
+        longint when = tree.protocol.hold_cycle[l][upward][h];
+        if (tree.protocol.hold_value[l][upward][h]) rise = when;
+        else if (rise >= 0) begin
+          spans.push_back(rise);
+          spans.push_back(when);
+          rise = -1;
+        end
+      end
+      if (rise >= 0) begin
+        spans.push_back(rise);
+        spans.push_back(tree.cycle + 1);
+      end
+      for (int k = 0; k + 1 < spans.size(); k += 2) begin
+        if (spans[k] < checked_until) continue;
+        holds_checked++;
+        check_span(what, receiver, l, upward, spans[k], spans[k+1], spans[k] + reach,
+                   spans[k+1] - 1);
+        check_span(what, sender, l, upward, spans[k], spans[k+1], spans[k] + reach,
+                   spans[k+1] - reach);
+      end
+    end
+    checked_until = tree.cycle + 1;
+  endfunction
+
+  function void check_span(string what, int node, int link, bit upward, longint rise, longint fall,
+                           longint first, longint last);
+    foreach (tree.effects[node][e]) begin
+      tb_fence_event effect = tree.effects[node][e];
+      if (effect.flit.msg != SDN_MSG_REQUEST) continue;
+      if (effect.cycle < first || effect.cycle > last) continue;
+      tb_log::error($sformatf(
+                    "%s: instance %0d took a core fence in cycle %0d while link %0d %s carried a raised hold from cycle %0d to %0d: %s",
+                    what,
+                    node,
+                    effect.cycle,
+                    link,
+                    upward ? "up" : "down",
+                    rise,
+                    fall,
+                    describe_flit(
+                        effect.flit
+                    )
+                    ));
+    end
+  endfunction
+
+  // holds on the links since the test began, as a cover count
+  function int hold_rises();
+    int count = 0;
+    foreach (LINK_PARENT[l])
+    for (int d = 0; d < 2; d++)
+    foreach (tree.protocol.hold_value[l][d][h]) if (tree.protocol.hold_value[l][d][h]) count++;
+    return count;
+  endfunction
+endclass
+
+// every core of every instance floods broadcast fences past the 16 tags while the links return
+// credits slowly and translation cores hold their responses back
+class tb_bcast_flood_test extends tb_tree_stress_test;
+  localparam int FENCE_CORES = 4;
+  localparam int BURST = 5;
+  localparam int HOLD_MIN = 60;
+  localparam int HOLD_MAX = 300;
+  localparam int STARVE_DELAY = 40;
+
+  int phase_fences;
+  longint slowest;
+
+  function new(tb_tree_env tree_env);
+    super.new(tree_env);
+    requests = 4000;
+    fences = 1000000;
+    phase_fences = 120;
+    slowest = 0;
+  endfunction
+
+  virtual function void configure();
+    void'($value$plusargs("requests=%d", requests));
+    void'($value$plusargs("phase_fences=%d", phase_fences));
+  endfunction
+
+  virtual function void build();
+    build_world(3, 2, 2, 32);
+  endfunction
+
+  // cores 0 to 3 fence and take every response, cores 4 to 7 translate and hold responses back
+  function void set_core_rates();
+    foreach (tree.envs[i])
+    foreach (tree.envs[i].cores[c]) begin
+      tree.envs[i].cores[c].valid_percent = 100;
+      tree.envs[i].cores[c].ready_percent = c < FENCE_CORES ? 100 : rng.range(5, 40);
+    end
+  endfunction
+
+  task phase(string name, int delays[NUM_LINKS][2]);
+    int issued = 0;
+    int phase_sent = 0;
+    int phase_requests = requests / 3;
+    longint hold_end[NUM_INSTANCES];
+    longint starved_before[NUM_LINKS][2][SDN_CLASSES];
+    tb_tree_fence started[$];
+
+    drain_tree({"before ", name});
+    foreach (delays[l]) tree.set_credit_delay(l, delays[l][0], delays[l][1]);
+    foreach (LINK_PARENT[l])
+      for (int d = 0; d < 2; d++)
+        for (int c = 0; c < SDN_CLASSES; c++)
+          starved_before[l][d][c] = tree.monitors[l][d].starved_cycles[c];
+    set_core_rates();
+    foreach (hold_end[i]) hold_end[i] = 0;
+    tb_log::info($sformatf("flood phase %s", name));
+
+    // every fence core of every instance offers its burst in the same cycle
+    for (int i = 0; i < NUM_INSTANCES; i++)
+      for (int c = 0; c < FENCE_CORES; c++)
+        for (int n = 0; n < BURST; n++) begin
+          issue_fence(i, c, 100);
+          started.push_back(tree.fences[$]);
+          issued++;
+        end
+
+    while ((issued < phase_fences || phase_sent < phase_requests) && !tree.hung()) begin
+      for (int i = 0; i < NUM_INSTANCES; i++) begin
+        for (int c = 0; c < FENCE_CORES; c++)
+        if (issued < phase_fences && tree.envs[i].cores[c].queue.size() < 2 && rng.percent(
+                10
+            )) begin
+          issue_fence(i, c, 85);
+          issued++;
+        end
+        for (int c = FENCE_CORES; c < NUM_CORES; c++)
+        if (phase_sent < phase_requests && tree.envs[i].cores[c].queue.size() < 2) begin
+          void'(tree.send(i, c, random_translation(), $sformatf("request %0d", sent)));
+          sent++;
+          phase_sent++;
+        end
+
+        // core 7 holds its responses for a while now and then
+        if (tree.cycle == hold_end[i]) tree.envs[i].cores[7].ready_percent = rng.range(5, 40);
+        else if (tree.cycle > hold_end[i] && rng.percent(1)) begin
+          hold_end[i] = tree.cycle + longint'(rng.range(HOLD_MIN, HOLD_MAX));
+          tree.envs[i].cores[7].ready_percent = 0;
+        end
+      end
+      release_leaves();
+      watch_tags();
+      watch_overlap();
+      @(posedge tree.envs[0].vif.clk);
+    end
+    foreach (tree.envs[i]) tree.envs[i].cores[7].ready_percent = 100;
+    drain_tree(name);
+
+    foreach (started[f])
+      if (started[f].answered && started[f].completion > slowest) slowest = started[f].completion;
+    // credits returned within a few cycles need not run out
+    foreach (LINK_PARENT[l])
+      for (int d = 0; d < 2; d++)
+        if (delays[l][d] >= STARVE_DELAY)
+          for (int c = 0; c < SDN_CLASSES; c++)
+            if (tree.monitors[l][d].starved_cycles[c] == starved_before[l][d][c])
+              tb_log::error($sformatf(
+                            "cover: %s never ran out of class %0d credit in flood phase %s",
+                            tree.monitors[l][d].name,
+                            c,
+                            name
+                            ));
+  endtask
+
+  virtual task body();
+    int delays[NUM_LINKS][2];
+    tree.set_memory(1, 12);
+
+    delays = '{'{64, 64}, '{64, 64}, '{64, 64}};
+    phase("every link at the longest credit delay", delays);
+    delays = '{'{64, 8}, '{8, 64}, '{40, 40}};
+    phase("mixed credit delays", delays);
+    delays = '{'{0, 0}, '{0, 0}, '{0, 0}};
+    phase("no credit delay", delays);
+
+    tree.set_rates(100, 100);
+    final_sweep();
+    check_hold_spans("flood");
+    foreach (peak_tags[i]) begin
+      tb_log::measure($sformatf("bcast_flood_peak_open_fences_%0d", i), $sformatf(
+                      "%0d", peak_tags[i]));
+      if (peak_tags[i] < int'(SDN_TAGS))
+        tb_log::error($sformatf(
+                      "cover: instance %0d had at most %0d broadcast fences open, %0d tags in use required",
+                      i,
+                      peak_tags[i],
+                      SDN_TAGS
+                      ));
+    end
+    tb_log::measure("bcast_flood_burst_completion_max", $sformatf("%0d", slowest));
+    tb_log::info($sformatf(
+                 "%0d translations, %0d fences, %0d hold spans checked", sent, fenced, holds_checked
+                 ));
+  endtask
+endclass
+
+// local and broadcast fences of every form over long nested walks, then a restart hold raised
+// under streams of broadcast context fences from the other instances
+class tb_bcast_walk_mix_test extends tb_tree_stress_test;
+  localparam int LATENCY_MIN = 20;
+  localparam int LATENCY_MAX = 60;
+  localparam int STREAM_PERIOD = 24;
+  localparam int STREAM_MISSES = 6;
+
+  int walk_space;
+  longint unsigned walk_pages[$];
+  int next_page;
+
+  function new(tb_tree_env tree_env);
+    super.new(tree_env);
+    requests = 3000;
+    fences = 300;
+    next_page = 0;
+  endfunction
+
+  virtual function void build();
+    int g;
+    build_world(3, 2, 2, 48);
+    walk_space = guest_space(9, 9, PAGE_4K, g);
+    g_of[walk_space] = g;
+    for (int p = 0; p < 64; p++) begin
+      longint unsigned va = dkt_dpi_map_random(walk_space, PAGE_4K, VS_RWX);
+      check_address(va, "a walk page");
+      if (va != NO_ADDRESS && dkt_dpi_cover(walk_space, va, PAGE_4K, G_RWX) >= 0)
+        walk_pages.push_back(va);
+    end
+    pages[walk_space] = walk_pages;
+  endfunction
+
+  function core_req_t fresh_miss();
+    longint unsigned va = walk_pages[next_page%walk_pages.size()];
+    next_page++;
+    return request(walk_space, va + 64'h20, ACC_LOAD);
+  endfunction
+
+  // Cold misses one after another at the victim while cores 6 and 7 of every other instance
+  // broadcast context fences of the walking VM, and the rest of the tree keeps translating.
+  task stream(int victim);
+    int forms[3] = '{
+        4 * GROUP_HFENCE_VVMA + 0,
+        4 * GROUP_SFENCE_GUEST + 0,
+        4 * GROUP_HFENCE_GVMA + 1
+    };
+    string name = $sformatf("broadcast stream over walks at instance %0d", victim);
+    int rises_before = hold_rises();
+    int misses = 0;
+    int issued = 0;
+    longint start = tree.cycle;
+    int step;
+    tb_item miss = null;
+
+    while (misses < STREAM_MISSES && !tree.hung()) begin
+      if (miss == null || miss.answered) begin
+        miss = tree.send(victim, 0, fresh_miss(), $sformatf("miss %0d under %s", misses, name));
+        misses++;
+      end
+      step = int'((tree.cycle - start) % longint'(STREAM_PERIOD));
+      for (int i = 0; i < NUM_INSTANCES; i++) begin
+        if (i != victim)
+          for (int c = 6; c < NUM_CORES; c++)
+          if (step == (c - 6) * STREAM_PERIOD / 2 && tree.envs[i].cores[c].queue.size() == 0) begin
+            int form = forms[rng.below(3)];
+            void'(tree.fence(
+                i,
+                c,
+                fence_request(
+                    form, walk_space, random_page(walk_space), 1'b1
+                ),
+                $sformatf(
+                    "%s %0d: %s from instance %0d", name, issued, form_name(form), i)
+            ));
+            issued++;
+          end
+        for (int c = 1; c < 6; c++)
+        if (tree.envs[i].cores[c].queue.size() < 1 && rng.percent(30)) begin
+          void'(tree.send(i, c, random_translation(), $sformatf("request %0d", sent)));
+          sent++;
+        end
+      end
+      @(posedge tree.envs[0].vif.clk);
+    end
+    drain_tree(name);
+    tb_log::info($sformatf(
+                 "%s: %0d misses, %0d broadcast fences, %0d hold rises on the links",
+                 name,
+                 misses,
+                 issued,
+                 hold_rises() - rises_before
+                 ));
+    if (hold_rises() == rises_before)
+      tb_log::error($sformatf("cover: %s raised no restart hold on the links", name));
+  endtask
+
+  virtual task body();
+    tree.set_memory(LATENCY_MIN, LATENCY_MAX);
+    foreach (tree.envs[i]) tree.envs[i].randomize_rates();
+
+    // every form, local and broadcast, over walks that each take hundreds of cycles
+    traffic(64'h7fff_ffff_ffff, 60, 50);
+    drain_tree("walk mix");
+    check_hold_spans("walk mix");
+
+    tree.set_rates(100, 100);
+    tree.set_memory(40, 40);
+    stream(3);
+    stream(0);
+    stream(2);
+    check_hold_spans("broadcast streams");
+
+    tree.set_memory(1, 12);
+    final_sweep();
+    tb_log::info($sformatf(
+                 "%0d translations, %0d fences, %0d hold spans checked", sent, fenced, holds_checked
+                 ));
+  endtask
+endclass
