@@ -3,13 +3,22 @@ class tb_tree_stress_test extends tb_bcast_random_test;
   // cycles from a hold message on a link to the stop of new fences at either end
   localparam int HOLD_REACH = 4;
 
+  // applies an instance holds from taking them to forwarding their dones
+  localparam int APPLY_ROOM = 32;
+
   int peak_tags[NUM_INSTANCES];
+  int peak_applies[2];
+  bit room_reported[2];
   longint holds_checked;
   longint checked_until;
 
   function new(tb_tree_env tree_env);
     super.new(tree_env);
     foreach (peak_tags[i]) peak_tags[i] = 0;
+    foreach (peak_applies[n]) begin
+      peak_applies[n]  = 0;
+      room_reported[n] = 1'b0;
+    end
     holds_checked = 0;
     checked_until = 0;
   endfunction
@@ -22,6 +31,33 @@ class tb_tree_stress_test extends tb_bcast_random_test;
     if (tree.fences[f].broadcast && tree.fences[f].accepted && !tree.fences[f].answered)
       open[tree.fences[f].origin]++;
     foreach (open[i]) if (open[i] > peak_tags[i]) peak_tags[i] = open[i];
+    watch_applies();
+  endfunction
+
+  // The root holds an apply from its send on link 0 to the done on link 0. The middle node holds
+  // one from its arrival to the done it forwards on link 2, and up to SDN_CREDITS more wait in its
+  // receive buffer. Leaves are not counted, because a leaf may free its entry at its ack.
+  function void watch_applies();
+    int held [2] = '{0, 0};
+    int limit[2] = '{APPLY_ROOM, APPLY_ROOM + int'(SDN_CREDITS)};
+    foreach (tree.protocol.fences[f]) begin
+      tb_bcast fence = tree.protocol.fences[f];
+      if (fence.apply_cycle[0] >= 0 && fence.done_cycle[0] < 0) held[0]++;
+      if (fence.apply_cycle[0] >= 0 && fence.done_cycle[2] < 0) held[1]++;
+    end
+    foreach (held[n]) begin
+      if (held[n] > peak_applies[n]) peak_applies[n] = held[n];
+      if (held[n] > limit[n] && !room_reported[n]) begin
+        room_reported[n] = 1'b1;
+        tb_log::error($sformatf(
+                      "cycle %0d: instance %0d holds %0d applies without their dones, at most %0d",
+                      tree.cycle,
+                      n,
+                      held[n],
+                      limit[n]
+                      ));
+      end
+    end
   endfunction
 
   // A raised hold on a link holds every new core fence at both of its ends: at the receiver from
@@ -233,6 +269,8 @@ class tb_bcast_flood_test extends tb_tree_stress_test;
                       ));
     end
     tb_log::measure("bcast_flood_burst_completion_max", $sformatf("%0d", slowest));
+    tb_log::measure("bcast_flood_peak_applies_root", $sformatf("%0d", peak_applies[0]));
+    tb_log::measure("bcast_flood_peak_applies_middle", $sformatf("%0d", peak_applies[1]));
     tb_log::info($sformatf(
                  "%0d translations, %0d fences, %0d hold spans checked", sent, fenced, holds_checked
                  ));
