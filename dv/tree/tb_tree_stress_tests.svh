@@ -121,6 +121,22 @@ class tb_tree_stress_test extends tb_bcast_random_test;
     end
   endfunction
 
+  // one fence enters the fence unit per cycle, so no two core fences of an instance share a
+  // handshake cycle
+  function void check_one_per_cycle(string what);
+    foreach (tree.effects[node]) begin
+      longint last = -1;
+      foreach (tree.effects[node][e]) begin
+        tb_fence_event effect = tree.effects[node][e];
+        if (effect.flit.msg != SDN_MSG_REQUEST) continue;
+        if (effect.cycle == last)
+          tb_log::error($sformatf(
+                        "%s: instance %0d took two core fences in cycle %0d", what, node, last));
+        last = effect.cycle;
+      end
+    end
+  endfunction
+
   // holds on the links since the test began, as a cover count
   function int hold_rises();
     int count = 0;
@@ -257,6 +273,7 @@ class tb_bcast_flood_test extends tb_tree_stress_test;
     tree.set_rates(100, 100);
     final_sweep();
     check_hold_spans("flood");
+    check_one_per_cycle("flood");
     foreach (peak_tags[i]) begin
       tb_log::measure($sformatf("bcast_flood_peak_open_fences_%0d", i), $sformatf(
                       "%0d", peak_tags[i]));
@@ -389,6 +406,7 @@ class tb_bcast_walk_mix_test extends tb_tree_stress_test;
     stream(0);
     stream(2);
     check_hold_spans("broadcast streams");
+    check_one_per_cycle("walk mix");
 
     tree.set_memory(1, 12);
     final_sweep();
