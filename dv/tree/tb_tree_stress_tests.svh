@@ -3,6 +3,9 @@ class tb_tree_stress_test extends tb_bcast_random_test;
   // cycles from a hold message on a link to the stop of new fences at either end
   localparam int HOLD_REACH = 4;
 
+  // a hold change waits this long at most for a response credit on a link without delay
+  localparam int HOLD_CREDIT_WAIT = 4;
+
   // applies an instance holds from taking them to forwarding their dones
   localparam int APPLY_ROOM = 32;
 
@@ -60,11 +63,12 @@ class tb_tree_stress_test extends tb_bcast_random_test;
     end
   endfunction
 
-  // A raised hold on a link holds every new core fence at both of its ends: at the receiver from
-  // HOLD_REACH cycles after the rise until the fall arrives, and at the sender from HOLD_REACH
-  // cycles after the rise until HOLD_REACH cycles before the fall, because a sender may take a
-  // fence in the cycle in which it decides to send the fall. Spans that rose before the last
-  // call were checked by it.
+  // A raised hold on a link holds every new core fence at its receiver from HOLD_REACH cycles
+  // after the rise until the fall arrives. The sender is held as well, but it may take fences
+  // from the cycle in which its own view falls, and its fall message can then wait for a credit.
+  // The sender is therefore checked only on links that return credits at once, up to
+  // HOLD_REACH + HOLD_CREDIT_WAIT cycles before the fall. Spans that rose before the last call
+  // were checked by it.
   function void check_hold_spans(string what);
     foreach (LINK_PARENT[l])
     for (int direction = 0; direction < 2; direction++) begin
@@ -72,6 +76,8 @@ class tb_tree_stress_test extends tb_bcast_random_test;
       int receiver = upward ? LINK_PARENT[l] : LINK_CHILD[l];
       int sender = upward ? LINK_CHILD[l] : LINK_PARENT[l];
       longint reach = longint'(HOLD_REACH);
+      longint margin = longint'(HOLD_REACH + HOLD_CREDIT_WAIT);
+      bit check_sender = (upward ? tree.links[l].up_delay : tree.links[l].down_delay) == 0;
       longint rise = -1;
       longint spans[$];
       foreach (tree.protocol.hold_cycle[l][upward][h]) begin
@@ -92,8 +98,9 @@ class tb_tree_stress_test extends tb_bcast_random_test;
         holds_checked++;
         check_span(what, receiver, l, upward, spans[k], spans[k+1], spans[k] + reach,
                    spans[k+1] - 1);
-        check_span(what, sender, l, upward, spans[k], spans[k+1], spans[k] + reach,
-                   spans[k+1] - reach);
+        if (check_sender)
+          check_span(what, sender, l, upward, spans[k], spans[k+1], spans[k] + reach,
+                     spans[k+1] - margin);
       end
     end
     checked_until = tree.cycle + 1;
@@ -242,6 +249,7 @@ class tb_bcast_flood_test extends tb_tree_stress_test;
     end
     foreach (tree.envs[i]) tree.envs[i].cores[7].ready_percent = 100;
     drain_tree(name);
+    check_hold_spans(name);
 
     foreach (started[f])
       if (started[f].answered && started[f].completion > slowest) slowest = started[f].completion;
@@ -272,7 +280,7 @@ class tb_bcast_flood_test extends tb_tree_stress_test;
 
     tree.set_rates(100, 100);
     final_sweep();
-    check_hold_spans("flood");
+    check_hold_spans("final sweep");
     check_one_per_cycle("flood");
     foreach (peak_tags[i]) begin
       tb_log::measure($sformatf("bcast_flood_peak_open_fences_%0d", i), $sformatf(
