@@ -76,7 +76,7 @@ class tb_tree_stress_test extends tb_bcast_random_test;
       int receiver = upward ? LINK_PARENT[l] : LINK_CHILD[l];
       int sender = upward ? LINK_CHILD[l] : LINK_PARENT[l];
       longint reach = longint'(HOLD_REACH);
-      longint margin = longint'(HOLD_REACH + HOLD_CREDIT_WAIT);
+      longint margin = reach + longint'(HOLD_CREDIT_WAIT);
       bit check_sender = (upward ? tree.links[l].up_delay : tree.links[l].down_delay) == 0;
       longint rise = -1;
       longint spans[$];
