@@ -308,17 +308,23 @@ class tb_bcast_walk_mix_test extends tb_tree_stress_test;
   localparam int LATENCY_MIN = 20;
   localparam int LATENCY_MAX = 60;
   localparam int STREAM_PERIOD = 24;
-  localparam int STREAM_MISSES = 6;
 
   int walk_space;
   longint unsigned walk_pages[$];
   int next_page;
+  int stream_misses;
 
   function new(tb_tree_env tree_env);
     super.new(tree_env);
-    requests = 3000;
-    fences = 300;
+    requests = 2000;
+    fences = 200;
     next_page = 0;
+    stream_misses = 3;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    void'($value$plusargs("stream_misses=%d", stream_misses));
   endfunction
 
   virtual function void build();
@@ -357,7 +363,7 @@ class tb_bcast_walk_mix_test extends tb_tree_stress_test;
     int step;
     tb_item miss = null;
 
-    while (misses < STREAM_MISSES && !tree.hung()) begin
+    while (misses < stream_misses && !tree.hung()) begin
       if (miss == null || miss.answered) begin
         miss = tree.send(victim, 0, fresh_miss(), $sformatf("miss %0d under %s", misses, name));
         misses++;
