@@ -86,7 +86,7 @@ class tb_bcast_random_test extends tb_tree_test;
   endfunction
 
   // a fence of a random form, broadcast and carrying a remap in most cases
-  function void issue_fence(int node, int core, int broadcast_percent);
+  virtual function void issue_fence(int node, int core, int broadcast_percent);
     int form = rng.below(NUM_FORMS);
     int space = random_space(guest_form(form));
     longint unsigned va = random_page(space);
@@ -117,7 +117,7 @@ class tb_bcast_random_test extends tb_tree_test;
   endfunction
 
   // a leaf stays busy until the fence that makes its change visible is answered
-  function void release_leaves();
+  virtual function void release_leaves();
     tb_tree_fence kept_fences[$];
     longint unsigned kept_leaves[$];
     foreach (leaf_fences[f])

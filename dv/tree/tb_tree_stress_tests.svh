@@ -9,6 +9,8 @@ class tb_tree_stress_test extends tb_bcast_random_test;
   // applies an instance holds from taking them to forwarding their dones
   localparam int APPLY_ROOM = 32;
 
+  tb_tree_fence vm_fences[$];
+  int fence_vms[$];
   int peak_tags[NUM_INSTANCES];
   int peak_applies[2];
   bit room_reported[2];
@@ -24,6 +26,66 @@ class tb_tree_stress_test extends tb_bcast_random_test;
     end
     holds_checked = 0;
     checked_until = 0;
+  endfunction
+
+  function bit vm_busy(int vm);
+    foreach (fence_vms[f]) if (fence_vms[f] == vm) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The model offers whole table versions, so it cannot match a walk that reads one pending change
+  // and a cached entry older than another. At most one remap per VM (per host space) is therefore
+  // pending until its fence is answered.
+  virtual function void issue_fence(int node, int core, int broadcast_percent);
+    int form = rng.below(NUM_FORMS);
+    int space = random_space(guest_form(form));
+    int vm = guest_form(form) ? g_of[space] : space;
+    longint unsigned va = random_page(space);
+    bit broadcast = rng.percent(broadcast_percent);
+    string name = $sformatf(
+        "fence %0d %s %s from instance %0d",
+        fenced,
+        broadcast ? "broadcast" : "local",
+        form_name(
+            form
+        ),
+        node
+    );
+    longint unsigned leaf = covered_leaf(form, space, va);
+    bit remapped = 1'b0;
+    tb_tree_fence fence;
+    fenced++;
+    if (broadcast && rng.percent(
+            70
+        ) && leaf != NO_ADDRESS && !busy_leaves.exists(
+            leaf
+        ) && !vm_busy(
+            vm
+        )) begin
+      remap(form, space, va, name);
+      remapped = 1'b1;
+    end
+    fence = tree.fence(node, core, fence_request(form, space, va, broadcast), name);
+    if (remapped) begin
+      busy_leaves[leaf] = leaf;
+      leaf_fences.push_back(fence);
+      fence_leaves.push_back(leaf);
+      vm_fences.push_back(fence);
+      fence_vms.push_back(vm);
+    end
+  endfunction
+
+  virtual function void release_leaves();
+    tb_tree_fence kept_fences[$];
+    int kept_vms[$];
+    super.release_leaves();
+    foreach (vm_fences[f])
+    if (!vm_fences[f].answered && tree.tracks(vm_fences[f])) begin
+      kept_fences.push_back(vm_fences[f]);
+      kept_vms.push_back(fence_vms[f]);
+    end
+    vm_fences = kept_fences;
+    fence_vms = kept_vms;
   endfunction
 
   // broadcast fences accepted and not yet answered, per origin
