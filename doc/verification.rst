@@ -406,6 +406,16 @@ request past the bound is reported with its instance, and the report lists
 every request that waited longer than the bound without growth, with its
 covering fences and the cycle of the last one.
 
+The two stress tests also check the restart hold at both ends of every link.
+An instance that receives a raised hold may take no core fence from 4 cycles
+after its arrival until the fall arrives. The sender may take none from 4
+cycles after the rise until 8 cycles before the fall, which is checked only on
+links that return credits at once, because a fall can wait for a credit after
+the sender's own view has dropped. These tests remap at most one leaf per VM at
+a time until its fence is answered, because the model matches whole table
+versions, and a walk that reads one pending change while it uses a cached entry
+older than another pending change matches none of them.
+
 A tree run shows up to 10,000 error lines, so that a known issue is matched
 against every error that the run found.
 
@@ -475,6 +485,22 @@ answer on. The model decides which table changes a fence covers.
      - Random traffic with broadcasts, reset of all four instances while an
        apply is on its way down, and a broadcast fence and a translation
        offered on every instance in the first cycle after reset.
+   * - bcast_flood
+     - Cores 0 to 3 of every instance offer five broadcasts each in one
+       cycle and keep fencing, while cores 4 to 7 translate with response
+       ready at 5 to 40% and core 7 holds its responses for 60 to 300 cycles
+       now and then. Three phases: every credit delay at 64, mixed delays, no
+       delay. Every instance must have all 16 tags in use, every link with a
+       delay of 40 or more must run out of both credit classes, the root may
+       hold at most 32 applies without their dones (the middle node 32 plus
+       its four receive buffers), and no instance takes two core fences in one
+       cycle.
+   * - bcast_walk_mix
+     - Fences of all 16 forms, half of them broadcast, from cores 6 and 7 of
+       every instance over translations on 20 to 60-cycle memory, then cold
+       misses at instances 3, 0 and 2 in turn while cores 6 and 7 of the other
+       three instances broadcast context fences of the walking VM every 24
+       cycles. A restart hold must rise on the links.
 
 Unit testbenches
 ----------------
