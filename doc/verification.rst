@@ -416,6 +416,15 @@ a time until its fence is answered, because the model matches whole table
 versions, and a walk that reads one pending change while it uses a cached entry
 older than another pending change matches none of them.
 
+On seeds 1 to 3 (seed 1 through ``make test UNIT=dv/tree TEST=bcast_flood``,
+seeds 2 and 3 with the same binary) ``bcast_flood`` passes with 16 to 18
+broadcast fences open per instance at the peak and the slowest fence of a
+burst answered 1,154 to 1,312 cycles after its handshake at the longest credit
+delay. The root held at most 22 to 25 applies without their dones, so the stop
+at 32 applies is not reached by this test. ``bcast_walk_mix`` passes on seeds
+1 and 2, with 24 restart holds rising on the links during the broadcast
+streams of seed 1 and no core fence taken inside a hold span.
+
 A tree run shows up to 10,000 error lines, so that a known issue is matched
 against every error that the run found.
 
