@@ -87,7 +87,10 @@ Context resolve (dkt_l1 to dkt_ctx)
    pulse for that slice together with ``resolve_bind`` (VMID and context
    index). A slice has at most one resolve outstanding. The key includes the
    root PPNs, so two harts with the same ASID and different page tables get
-   different contexts.
+   different contexts. The VMID entry is keyed by V, hgatp and whether the VS
+   stage is bare, so a guest context with a bare VS stage never shares a VMID
+   entry, and therefore never a global entry, with the paged contexts of the
+   same VMID. Fences by VMID still reach both entries.
 
 Context state (dkt_ctx to every unit)
    ``ctx_state`` carries every current epoch (VS and G per VMID entry, one per

@@ -210,8 +210,9 @@ their reads get.
 
 A translation reached through a VS entry with G set, leaf or pointer (an S
 entry when ``virt`` is clear), serves every ASID of its VMID, or every host
-context. A global range must be mapped alike in every address space that
-contains it, otherwise the answer may come from any of those mappings.
+context. It never serves a context with ``virt`` set and vsatp bare. A global
+range must be mapped alike in every address space that contains it, otherwise
+the answer may come from any of those mappings.
 
 The block does not update A or D bits. A leaf with A clear is a fault. A store
 to a leaf with D clear is a permission fault.

@@ -6,8 +6,10 @@ package dkt_ctx_pkg;
   // binds of the last cycles, pinned until the slice reference shows them
   localparam int unsigned BIND_HOLD = 3;
 
+  // a guest with a bare vs stage gets an entry of its own, so it never shares global entries
   typedef struct packed {
     logic virt;
+    logic vs_bare;
     logic [3:0] g_mode;
     logic [VMID_W-1:0] vmid;
     logic [PPN_W-1:0] g_ppn;
@@ -68,9 +70,10 @@ package dkt_ctx_pkg;
 
   // The slice zeroes the hgatp id bits above the vmid, so they are not kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic vmid_key_t vmid_key_of(logic virt, atp_t g_atp);
+  function automatic vmid_key_t vmid_key_of(logic virt, atp_t vs_atp, atp_t g_atp);
     vmid_key_t result;
-    result.virt   = virt;
+    result.virt    = virt;
+    result.vs_bare = virt && vs_atp.mode == MODE_BARE;
     result.g_mode = g_atp.mode;
     result.vmid   = g_atp.id[VMID_W-1:0];
     result.g_ppn  = g_atp.ppn;

@@ -144,7 +144,7 @@ module dkt_ctx_resolve
   end
 
   // cam search
-  assign m_vmid_key = vmid_key_of(m_key_q.virt, m_key_q.g_atp);
+  assign m_vmid_key = vmid_key_of(m_key_q.virt, m_key_q.vs_atp, m_key_q.g_atp);
   assign m_ctx_key  = ctx_raw_key_of(m_key_q.virt, m_key_q.vs_atp, m_key_q.g_atp);
 
   for (genvar entry = 0; entry < VMID_ENTRIES; entry++) begin : g_vmid_search
@@ -262,7 +262,7 @@ module dkt_ctx_resolve
                      || (r_state_q == RES_CTX_EVICT && !ctx_victim_found);
 
   // resolve sequence
-  assign r_vmid_key = vmid_key_of(r_key_q.virt, r_key_q.g_atp);
+  assign r_vmid_key = vmid_key_of(r_key_q.virt, r_key_q.vs_atp, r_key_q.g_atp);
   assign r_ctx_key = ctx_raw_key_of(r_key_q.virt, r_key_q.vs_atp, r_key_q.g_atp);
   assign lookup_hit = r_state_q == RES_LOOKUP && r_vmid_hit_q && ctx_hit;
 

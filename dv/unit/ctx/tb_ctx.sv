@@ -15,6 +15,7 @@ module tb_ctx;
   // model types, written from the interface description
   typedef struct packed {
     logic virt;
+    logic vs_bare;
     logic [3:0] g_mode;
     logic [VMID_W-1:0] vmid;
     logic [PPN_W-1:0] g_ppn;
@@ -250,6 +251,7 @@ module tb_ctx;
   function automatic vm_key_t vm_of(ctx_key_t key);
     vm_key_t result;
     result.virt   = key.virt;
+    result.vs_bare = key.virt && key.vs_atp.mode == MODE_BARE;
     result.g_mode = key.g_atp.mode;
     result.vmid   = key.g_atp.id[VMID_W-1:0];
     result.g_ppn  = key.g_atp.ppn;
@@ -1342,8 +1344,9 @@ module tb_ctx;
     end
   endtask
 
+  // every vm of the pool has a bare vs space, which keys a vmid entry of its own
   task automatic test_resolve_evict();
-    pool_vms = 90;
+    pool_vms = 45;
     pool_spaces = 12;
     ref_churn = 4;
     rate_resolve = 40;
@@ -1752,7 +1755,7 @@ module tb_ctx;
   task automatic test_starved();
     ctx_bind_t hot;
     ctx_key_t  hot_key;
-    pool_vms = 70;
+    pool_vms = 35;
     pool_spaces = 3;
     ref_churn = 4;
     rate_resolve = 20;
