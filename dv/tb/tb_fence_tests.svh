@@ -1202,6 +1202,13 @@ class tb_fence_random_test extends tb_random_test;
     void'($value$plusargs("change_every=%d", change_every));
   endfunction
 
+  // Requests, fences and changes are drawn from the model's own target and context lists, which
+  // only the model's world builder fills, so the testbench-built world of the parent is not used.
+  virtual function void build();
+    int built = dkt_dpi_build_world(vms, maps_per_space, pages_per_map);
+    if (built < 1000) tb_log::error($sformatf("test setup: only %0d targets built", built));
+  endfunction
+
   function core_req_t as_fence(core_req_t req, req_op_e op, bit rs1_x0, bit rs2_x0,
                                longint unsigned address);
     req.op = op;
