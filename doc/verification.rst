@@ -168,10 +168,38 @@ that started before the fence is found whether or not the tables changed.
        seven cores look up other pages of that region in the L2. Prints the
        worst lookup latency and fails one past the response bound.
    * - fence_random
-     - Random traffic as in random with fences of every form and broadcast
-       bit on every core, and a leaf change (VS, host or G) every 40 requests,
-       each followed by a fence that covers it before the next change. 20,000
-       requests on two seeds and 100,000 on a third.
+     - Random traffic over a world that the model builds itself (the host in
+       bare, Sv39 and Sv48 and eight VMs, 40 mappings per space and 4 pages
+       per mapping, 5% malformed entries, 1% error responses), with fences of
+       every form and broadcast bit on every core, and a leaf change (VS,
+       host or G) every 40 requests, each followed by a fence that covers it
+       before the next change. 20,000 requests on two seeds and 100,000 on a
+       third.
+   * - bank_storm
+     - Every core works on the even 4K pages of one 2M region in eight contexts
+       (two host, five guest over Sv48x4 or Sv39x4 with one of them VS-bare,
+       and one guest with a bare G stage), so lookups, walk fills and fence
+       probes all meet in one L2 bank. No leaf is global. The G leaves are 4K,
+       2M or 1G, 3% of entries are malformed and 0.5% of entry addresses answer
+       with an error. 4% of requests are random fences of every form, 20% of
+       them broadcast, and address fences mostly name a page that a core has
+       just asked for. Every 60 requests a VS, host or G leaf changes with a
+       fence that covers it. Rates change every 256 to 2,048 cycles: a quarter
+       of the periods offer a request on every core in every cycle, and about a
+       third of the cores accept responses in only 5% to 30% of cycles. Memory
+       answers each read in 1 to 24 cycles. Reset is asserted in mid-traffic
+       three times (eight on seed 4, none on seed 2), with a request offered on
+       every core through the reset and in the first cycle after it, and a
+       covering fence lost in a reset is sent again. Every request must be
+       answered once unless a reset dropped it. 30,000 requests, 40,000 on
+       seed 2.
+   * - global_bare
+     - Sixteen global 4K VS leaves of an Sv39 context over Sv48x4, whose
+       addresses are also mapped as guest-physical pages of the same VMID.
+       Each page is translated in the Sv39 context, which fills the slice and
+       the L2 with the global entry, then in the VMID's VS-bare context on the
+       same core and on another core. The VS-bare requests must get the
+       G-stage translation of the address.
    * - fence_fill_race
      - Sixteen fence forms (every hfence.gvma and hfence.vvma operand form,
        sfence.vma in two forms with V set and four with V clear, and two

@@ -169,6 +169,7 @@ package tb_pkg;
   `include "tb_fence_tests.svh"
   `include "tb_l1_tests.svh"
   `include "tb_walk_end_tests.svh"
+  `include "tb_storm_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -286,6 +287,14 @@ package tb_pkg;
       end
       "fence_walk_end": begin
         tb_fence_walk_end_test test = new(env);
+        return test;
+      end
+      "bank_storm": begin
+        tb_bank_storm_test test = new(env);
+        return test;
+      end
+      "global_bare": begin
+        tb_global_bare_test test = new(env);
         return test;
       end
       default: return null;
