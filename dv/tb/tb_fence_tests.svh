@@ -1238,17 +1238,33 @@ class tb_fence_random_test extends tb_random_test;
     );
   endfunction
 
-  // flips write on one leaf of a random target, every entry of a napot range alike, when the
+  // flips write on one leaf of a random target, on every entry of a napot range, when the
   // fence covers it; a corrupted pointer can lead the builder's walk into another space's table
   function bit change_leaf(longint unsigned addr, core_req_t fence_req);
     longint unsigned pte;
+    longint unsigned first;
+    int count;
     if (addr == NO_ADDRESS) return 0;
     pte = dkt_dpi_peek(addr);
     if ((pte & PTE_VALID) == 0 || (pte & PTE_READ) == 0) return 0;
-    if (dkt_dpi_covers(pack_request(fence_req), addr, pte ^ PTE_WRITE) == 0) return 0;
-    if ((pte & PTE_NAPOT) != 0)
-      for (int k = 0; k < 16; k++) dkt_dpi_poke((addr & ~64'h7f) + 64'(8 * k), pte ^ PTE_WRITE);
-    else dkt_dpi_poke(addr, pte ^ PTE_WRITE);
+    first = addr;
+    count = 1;
+
+    // A corrupted N bit can sit on one entry of a range whose other entries are other leaves,
+    // so each entry is checked and flipped on its own value rather than copied from the first.
+    if ((pte & PTE_NAPOT) != 0) begin
+      first = addr & ~64'h7f;
+      count = 16;
+    end
+    for (int k = 0; k < count; k++) begin
+      longint unsigned entry = first + 64'(8 * k);
+      if (dkt_dpi_covers(pack_request(fence_req), entry, dkt_dpi_peek(entry) ^ PTE_WRITE) == 0)
+        return 0;
+    end
+    for (int k = 0; k < count; k++) begin
+      longint unsigned entry = first + 64'(8 * k);
+      dkt_dpi_poke(entry, dkt_dpi_peek(entry) ^ PTE_WRITE);
+    end
     return 1;
   endfunction
 
