@@ -4,7 +4,6 @@ class tb_bank_storm_test extends tb_fence_random_test;
   localparam longint unsigned REGION = 64'h0000_0000_4020_0000;
   localparam int REGION_PAGES = 256;
   localparam int RECENT = 32;
-  localparam longint unsigned PTE_GLOBAL = 64'h20;
 
   int resets;
   int home[NUM_CORES];

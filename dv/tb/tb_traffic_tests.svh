@@ -17,6 +17,14 @@ class tb_random_test extends tb_test;
     int g_mode;
   } space_info_t;
 
+  typedef struct {
+    int space;
+    longint unsigned va;
+    int size;
+  } range_t;
+
+  localparam longint unsigned PTE_GLOBAL = 64'h20;
+
   longint requests;
   longint issued;
 
@@ -42,6 +50,12 @@ class tb_random_test extends tb_test;
   int guest_spaces[$];
   int host_spaces[$];
   int current[NUM_CORES][2];
+
+  // mappings, and the global vs leaves among them, with the vmid or host group of every space
+  range_t maps[$];
+  range_t globals[$];
+  int group_of[int];
+  int globals_cleared;
   longint switches;
   int identity_spaces[$];
 
@@ -83,6 +97,7 @@ class tb_random_test extends tb_test;
     free_sent = 0;
     corrupted = 0;
     entries = 0;
+    globals_cleared = 0;
     label = "random";
   endfunction
 
@@ -184,6 +199,54 @@ class tb_random_test extends tb_test;
     while (size >= PAGE_4K && dkt_dpi_cover(info.space, va, size, attr) < 0) size--;
   endfunction
 
+  function longint unsigned range_bytes(int size);
+    return size == PAGE_64K ? 64'h1_0000 : 64'h1 << (12 + 9 * (size == PAGE_4K ? 0 : size - 1));
+  endfunction
+
+  function bit in_range(longint unsigned va, range_t r);
+    return va - r.va < range_bytes(r.size);
+  endfunction
+
+  function bit same_group(int space, int other);
+    return space != other && group_of[space] == group_of[other];
+  endfunction
+
+  // an address of another space of the group that falls in a global leaf may get that leaf
+  function bit in_foreign_global(int space, longint unsigned va);
+    foreach (globals[i]) if (same_group(space, globals[i].space) && in_range(va, globals[i])) return 1;
+    return 0;
+  endfunction
+
+  // A global leaf serves every context of its VMID, or every host context, so the model's answer
+  // is the only legal one only where no other space of that group maps a page in its range.
+  function void keep_globals_private();
+    range_t kept[$];
+    foreach (globals[i]) begin
+      bit shared = 0;
+      foreach (maps[m])
+      if (same_group(globals[i].space, maps[m].space) &&
+          (in_range(maps[m].va, globals[i]) || in_range(globals[i].va, maps[m])))
+        shared = 1;
+      if (shared) clear_global(globals[i]);
+      else kept.push_back(globals[i]);
+    end
+    globals_cleared = globals.size() - kept.size();
+    tb_log::info($sformatf("%0d global leaves, %0d of them made non-global", globals.size(),
+                           globals_cleared));
+    globals = kept;
+  endfunction
+
+  function void clear_global(range_t r);
+    longint unsigned addr = leaf_addr(r.space, r.va);
+    if (addr == NO_ADDRESS) return;
+    if (r.size == PAGE_64K)
+      for (int k = 0; k < 16; k++) begin
+        longint unsigned entry = (addr & ~64'h7f) + 64'(8 * k);
+        dkt_dpi_poke(entry, dkt_dpi_peek(entry) & ~PTE_GLOBAL);
+      end
+    else dkt_dpi_poke(addr, dkt_dpi_peek(addr) & ~PTE_GLOBAL);
+  endfunction
+
   virtual function void build();
     int modes[3] = '{0, 8, 9};
     int g;
@@ -220,7 +283,9 @@ class tb_random_test extends tb_test;
 
     foreach (made[s]) begin
       space_info_t info = made[s];
+      core_req_t context_req = request(info.space, 0, ACC_LOAD);
       spaces.push_back(info);
+      group_of[info.space] = info.virt ? int'(context_req.hgatp.id[VMID_W-1:0]) : -1;
       if (info.vs_mode == 0 && info.g_mode == 0) begin
         identity_spaces.push_back(info.space);
         continue;
@@ -229,8 +294,12 @@ class tb_random_test extends tb_test;
         longint unsigned va;
         int stage_mode = info.vs_mode != 0 ? info.vs_mode : info.g_mode;
         int size = pick_size(info.vs_mode == 0, top_size(stage_mode));
-        va = dkt_dpi_map_random(info.space, size, info.vs_mode != 0 ? vs_attr() : g_attr());
+        longint unsigned attr = info.vs_mode != 0 ? vs_attr() : g_attr();
+        va = dkt_dpi_map_random(info.space, size, attr);
         if (va == NO_ADDRESS) continue;
+        maps.push_back('{space: info.space, va: va, size: size});
+        if (info.vs_mode != 0 && (attr & PTE_GLOBAL) != 0)
+          globals.push_back('{space: info.space, va: va, size: size});
         for (int p = 0; p < pages_per_map; p++) begin
           longint unsigned page = page_in(va, size);
           if (info.virt && info.g_mode != 0 && info.vs_mode != 0) cover_final(info, page);
@@ -239,6 +308,7 @@ class tb_random_test extends tb_test;
       end
     end
 
+    keep_globals_private();
     corrupted = dkt_dpi_corrupt_tables(entries);
     if (targets.size() < 1000)
       tb_log::error($sformatf("test setup: only %0d targets built", targets.size()));
@@ -345,6 +415,7 @@ class tb_random_test extends tb_test;
       target_t t = targets[by_space[space][rng.below(by_space[space].size())]];
       longint unsigned va = t.va ^ (64'h1 << rng.range(12, 47));
       if (rng.percent(20)) va = rng.next() >> rng.below(24);
+      if (in_foreign_global(t.space, va)) va = t.va;
       req = request(t.space, va, ACC_LOAD);
       free_access(req);
       unmapped_sent++;
