@@ -299,6 +299,12 @@ every target before the corruption and picks the access fields against them.
        that fits the guest-physical layout. RWXU with A and D 80%, R or RW
        8%, RX 6%, execute-only 3%, RW with D clear 3%. PBMT as above.
 
+A global translation serves every context of its VMID (every host context
+when V is clear). So a VS leaf keeps its G bit only where no other space of
+its VMID, or no other host space, maps a page in its range, and an unmapped
+request that falls in another space's global range is sent to its target page
+instead. Otherwise the model's answer would not be the only legal one.
+
 The intent is that most requests translate, so that fills, L2 hits, merges
 and refills are exercised as much as the fault paths. The faults that remain
 come mostly from the malformed entries and error responses on the walk
