@@ -171,6 +171,7 @@ package tb_pkg;
   `include "tb_walk_end_tests.svh"
   `include "tb_fence_region_tests.svh"
   `include "tb_fence_inner_tests.svh"
+  `include "tb_storm_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -300,6 +301,12 @@ package tb_pkg;
       end
       "fence_fill_wait": begin
         tb_fence_fill_wait_test test = new(env);
+      "bank_storm": begin
+        tb_bank_storm_test test = new(env);
+        return test;
+      end
+      "global_bare": begin
+        tb_global_bare_test test = new(env);
         return test;
       end
       default: return null;
