@@ -137,7 +137,9 @@ Commits (dkt_walk to dkt_l2, dkt_vswc, dkt_gtlb)
    walker recorded and is dropped at the array when those differ from the
    current ones. A combined entry smaller than its VS leaf sets the split bit
    of its context, or of its VMID when it is global, through ``split``. A G
-   leaf of 512G stored as 1G sets the VMID's G split bit.
+   leaf of 512G stored as 1G sets the VMID's G split bit. A walker whose walk is
+   poisoned while its fill waits for ``fill_ready`` may withdraw the fill.
+   Only a fill that is still offered in the next cycle must keep its payload.
 
 Fill notes (dkt_l2, dkt_gtlb to dkt_ctx)
    A fill accepted by an SRAM array sets the size-present bit and the used

@@ -256,7 +256,8 @@ module dkt_l2
     .miss_o       (miss_o)
   );
 
-  `DKT_ASSUME(FillHeld, fill_valid_i && !fill_ready_o |=> fill_valid_i && $stable(fill_i))
+  // a poisoned walker may withdraw a waiting fill, so only a fill still offered must hold
+  `DKT_ASSUME(FillHeld, !($past(fill_valid_i && !fill_ready_o) && fill_valid_i) || $stable(fill_i))
   `DKT_ASSUME(FillSizeStored,
               fill_valid_i |-> fill_i.data.size inside {SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G})
   `DKT_ASSUME(ProbeAllowed, va_probe_i.valid |-> $past(probe_ready_o, 2))
