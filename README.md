@@ -145,9 +145,9 @@ Every data port carries the SDC's input or output delay of 30% of the period.
 | Unit | Cells | Worst setup slack | Worst path |
 |---|---|---|---|
 | dkt_l1_slice | 76,514 | +709.2 ps | `core_resp_ready_i` to `drain_done_o` |
-| dkt_l2_bank | 56,948 | +256.4 ps | `lookup_valid_i` through the bank arbitration to the set address register |
+| dkt_l2_bank | 57,990 | +456.9 ps | `scrub_urgent_i` to the replacement bits |
 | dkt_l2_collect | 88,749 | +194.5 ps | `bank_result_i` to `resp_o` |
-| dkt_l2_front | 34,138 | +395.1 ps | `req_i` to `lookup_o` |
+| dkt_l2_front | 31,309 | +529.6 ps | `req_i` to `lookup_o` |
 | dkt_wsched | 30,336 | +249.6 ps | `miss_i` to `miss_ready_o` |
 | dkt_ctx | 228,738 | +96.4 ps | `l2_fill_note_i` through the floor check of the second fence stage to `kill_o` |
 | dkt_vswc | 116,948 | +556.9 ps | `req_i` to the response register |
@@ -159,9 +159,10 @@ timed as one netlist. The tightest one found by adding the unit segments is
 the L2 hit in cycle 5: bank register to `result_o` 846 ps, collector
 `bank_result_i` to `resp_o` 796 ps, and slice `l2_resp_i` to its slot
 registers about 520 ps, about 2.2 ns of the 2.55 ns left after clock
-uncertainty. The L2 lookup in cycle 3 (slice request register 100 ps, front
-585 ps, bank arbitration to the set address register 1,386 ps and its setup)
-comes to about 2.2 ns as well.
+uncertainty. The L2 lookup in cycle 3 comes to about 1.3 ns: slice request
+register about 100 ps, front `req_i` to `lookup_valid_o` 349 ps, and bank
+`lookup_valid_i` to the RAM address 691 ps (789 ps to the read-stage
+register) plus the macro's 50 ps setup.
 dkt_l2_huge and dkt_l2_probe were not timed.
 
 ## Known issues
@@ -174,7 +175,7 @@ still fails.
 | Issue | Reason |
 |---|---|
 | Address fences on other pages | An address fence marks every outstanding miss slot of its context, whatever the slot's page, and a marked slot drops an L2 hit and looks up again. Such relookups count toward the restart hold, so a stream of address fences can hold the fences of every core while translations of that context are outstanding. |
-| Whole-block timing not measured | `make synth` has mapped the whole block (see the measured results), but its slow-corner timing of the netlist had not finished when the figures were taken, so worst slack and the worst endpoints by unit are known only from the unit runs. Those come from synthesis before placement, with no wire load and with high-fanout nets unbuffered: the worst path of dkt_l2_bank ends in one gate driving the set address of the eight way RAMs and a register (17 loads, 530 ps). Paths between units are estimated from unit segments only. Layout and the gate-level check have not been run. |
+| Whole-block timing not measured | `make synth` has mapped the whole block (see the measured results), but its slow-corner timing of the netlist had not finished when the figures were taken, so worst slack and the worst endpoints by unit are known only from the unit runs. Those come from synthesis before placement, with no wire load and with high-fanout nets unbuffered. dkt_l2 has not been timed as one unit since its cycle-3 path was reworked, so its figures are those of dkt_l2_bank and dkt_l2_front alone. Paths between units are estimated from unit segments only. Layout and the gate-level check have not been run. |
 | Mutants | 27 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 and M27 survive `fence_walk_end`, the address fence swept over the end of a walk, and have no killing test yet. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
