@@ -77,7 +77,9 @@ module dkt_l2
   logic incoming_live;
   logic incoming_fenced;
   logic fill_huge;
+  logic fill_huge_q;
   l2_bank_t fill_bank;
+  l2_bank_t fill_bank_q;
   logic [L2_BANKS-1:0] fill_idle;
   logic fill_leaves;
   l2_fill_op_t fill_op;
@@ -124,8 +126,8 @@ module dkt_l2
   // fill input register, doomed by any kill or probe of its context from acceptance on
   assign fill_ready_o = alive_q && (!fill_valid_q || fill_leaves);
   assign fill_accept = fill_valid_i && fill_ready_o;
-  assign fill_huge = fill_q.data.size == SIZE_1G;
-  assign fill_bank = l2_place(fill_q.vpn, fill_q.data.size).bank;
+  assign fill_huge = fill_huge_q;
+  assign fill_bank = fill_bank_q;
   assign fill_leaves = fill_valid_q && (fill_huge || fill_doomed_q || fill_idle[fill_bank]);
   assign fill_fenced = context_hit(
       kill_select, fill_q.vmid_idx, fill_q.ctx_idx
@@ -163,9 +165,12 @@ module dkt_l2
     end
   end
 
+  // the bank is placed at acceptance to keep the hash off fill_ready_o
   always_ff @(posedge clk_i) begin
     if (fill_accept) begin
       fill_q <= fill_i;
+      fill_huge_q <= fill_i.data.size == SIZE_1G;
+      fill_bank_q <= l2_place(fill_i.vpn, fill_i.data.size).bank;
     end
   end
 
@@ -258,6 +263,9 @@ module dkt_l2
 
   // a poisoned walker may withdraw a waiting fill, so only a fill still offered must hold
   `DKT_ASSUME(FillHeld, !($past(fill_valid_i && !fill_ready_o) && fill_valid_i) || $stable(fill_i))
+  `DKT_ASSERT(FillBankHeld, fill_valid_q |-> fill_bank_q == l2_place(fill_q.vpn, fill_q.data.size
+                            ).bank)
+  `DKT_ASSERT(FillHugeHeld, fill_valid_q |-> fill_huge_q == (fill_q.data.size == SIZE_1G))
   `DKT_ASSUME(FillSizeStored,
               fill_valid_i |-> fill_i.data.size inside {SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G})
   `DKT_ASSUME(ProbeAllowed, va_probe_i.valid |-> $past(probe_ready_o, 2))
