@@ -152,9 +152,9 @@ Every data port carries the SDC's input or output delay of 30% of the period.
 | Unit | Cells | Worst setup slack | Worst path |
 |---|---|---|---|
 | dkt_l1_slice | 76,514 | +709.2 ps | `core_resp_ready_i` to `drain_done_o` |
-| dkt_l2_bank | 56,948 | +256.4 ps | `lookup_valid_i` through the bank arbitration to the set address register |
+| dkt_l2_bank | 57,990 | +456.9 ps | `scrub_urgent_i` to the replacement bits |
 | dkt_l2_collect | 88,749 | +194.5 ps | `bank_result_i` to `resp_o` |
-| dkt_l2_front | 34,138 | +395.1 ps | `req_i` to `lookup_o` |
+| dkt_l2_front | 31,309 | +529.6 ps | `req_i` to `lookup_o` |
 | dkt_wsched | 30,336 | +249.6 ps | `miss_i` to `miss_ready_o` |
 | dkt_ctx | 228,738 | +96.4 ps | `l2_fill_note_i` through the floor check of the second fence stage to `kill_o` |
 | dkt_vswc | 116,948 | +556.9 ps | `req_i` to the response register |
@@ -166,9 +166,10 @@ timed as one netlist. The tightest one found by adding the unit segments is
 the L2 hit in cycle 5: bank register to `result_o` 846 ps, collector
 `bank_result_i` to `resp_o` 796 ps, and slice `l2_resp_i` to its slot
 registers about 520 ps, about 2.2 ns of the 2.55 ns left after clock
-uncertainty. The L2 lookup in cycle 3 (slice request register 100 ps, front
-585 ps, bank arbitration to the set address register 1,386 ps and its setup)
-comes to about 2.2 ns as well.
+uncertainty. The L2 lookup in cycle 3 comes to about 1.3 ns: slice request
+register about 100 ps, front `req_i` to `lookup_valid_o` 349 ps, and bank
+`lookup_valid_i` to the RAM address 691 ps (789 ps to the read-stage
+register) plus the macro's 50 ps setup.
 dkt_l2_huge and dkt_l2_probe were not timed.
 
 ## Known issues
