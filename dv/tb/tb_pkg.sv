@@ -301,6 +301,8 @@ package tb_pkg;
       end
       "fence_fill_wait": begin
         tb_fence_fill_wait_test test = new(env);
+        return test;
+      end
       "bank_storm": begin
         tb_bank_storm_test test = new(env);
         return test;
