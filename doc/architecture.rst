@@ -143,6 +143,10 @@ Commits (dkt_walk to dkt_l2, dkt_vswc, dkt_gtlb)
    leaf of 512G stored as 1G sets the VMID's G split bit. A walker whose walk is
    poisoned while its fill waits for ``fill_ready`` may withdraw the fill.
    Only a fill that is still offered in the next cycle must keep its payload.
+   The L2 fill register stores the fill's bank and 1G flag when it accepts
+   the fill, so ``fill_ready`` and the fill note follow flops and the banks'
+   idle bits, not the bank hash. The note goes on to the floor check of
+   dkt_ctx, whose kill output reaches dkt_vswc in the same cycle.
 
 Fill notes (dkt_l2, dkt_gtlb to dkt_ctx)
    A fill accepted by an SRAM array sets the size-present bit and the used
