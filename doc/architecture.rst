@@ -235,19 +235,6 @@ snapshot of the set in cycle 4 from its registered set address, with the clears
 and the fill write of that cycle masked, so the 128-set read does not follow
 the bank arbitration in cycle 3.
 
-Cycle 3 is arranged so that few gates lie between a bank request and the RAM
-address. The front decodes the bank requests of a new lookup straight from the
-slice's request register, and a lookup that some bank did not grant keeps its
-per-bank requests and sizes in flops, so the bank hash never sits behind the
-hold multiplexer. A bank decodes from flops whether an aged requester, a probe,
-a fill or an urgent scrub owns the cycle. This includes aged lookups, because
-the front holds every lookup until its bank grants it. Only the presence of a
-lookup and the grant arrive late. The set of the granted lookup is selected by
-an AND-OR on the one-hot grant, and each way RAM has its own copy of the last
-address gate (dkt_l2_set_copy). The copies are separate module instances so
-that synthesis cannot merge them, because a single gate driving all sixteen
-macro tiles is too slow before placement.
-
 A context switch adds the resolve, which answers three cycles after its
 handshake when no eviction is needed. Each L1 entry records the V bit of the
 current-context register it was filled under, and rebinding a register drops

@@ -89,9 +89,8 @@ module dkt_l2_bank
   logic guard_used_q;
   bank_op_e fill_op;
   bank_op_e op;
-  logic fill_owns;
-  logic write_owns;
-  logic probe_owns;
+  logic other_fill;
+  logic other_probe;
   l2_set_t other_set;
   l2_set_t other_gated;
   l2_set_t lookup_set;
@@ -247,17 +246,16 @@ module dkt_l2_bank
   assign lookup_selected = lookup_i[lookup_core];
   assign probe_pop_o = op == BANK_PROBE;
 
-  // owner and set when no lookup takes the cycle
-  assign fill_owns = guard_open && fill_aged ||
+  // set of the other requesters
+  assign other_fill = guard_open && fill_aged ||
       !scrub_guarded && !(guard_open && lookup_aged_any) && !probe_valid_i && fill_request;
-  assign write_owns = fill_owns && fill_state_q == FILL_WRITE;
-  assign probe_owns = !(guard_open && fill_aged) && !scrub_guarded &&
+  assign other_probe = !(guard_open && fill_aged) && !scrub_guarded &&
       !(guard_open && lookup_aged_any) && probe_valid_i;
 
   always_comb begin
-    if (fill_owns) begin
+    if (other_fill) begin
       other_set = fill_set_q;
-    end else if (probe_owns) begin
+    end else if (other_probe) begin
       other_set = l2_place(ring_i[probe_ref_i.index].vpn, probe_ref_i.size).set;
     end else begin
       other_set = scrub_set_i;
@@ -309,7 +307,7 @@ module dkt_l2_bank
     ) u_ram (
       .clk_i  (clk_i),
       .en_i   (ram_enable[way]),
-      .we_i   (write_owns),
+      .we_i   (op == BANK_FILL_WRITE),
       .addr_i (ram_set),
       .wdata_i(fill_entry_q),
       .rdata_o(ram_rdata[way])
@@ -562,8 +560,6 @@ module dkt_l2_bank
   `DKT_ASSERT(ProbeSet, op == BANK_PROBE |-> set == l2_place(ring_i[probe_ref_i.index].vpn,
                                                              probe_ref_i.size).set)
   `DKT_ASSERT(FillSet, op == fill_op |-> set == fill_set_q)
-  `DKT_ASSERT(FillOwns, fill_owns == (op == fill_op))
-  `DKT_ASSERT(ProbeOwns, probe_owns == (op == BANK_PROBE))
   `DKT_ASSERT(ScrubSet, op == BANK_SCRUB |-> set == scrub_set_i)
   `DKT_ASSERT_ONEHOT0(OneGrant, lookup_grant_o)
   `DKT_ASSERT(ArbiterSeesLookups, lookup_found == lookup_any)

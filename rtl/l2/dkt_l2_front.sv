@@ -127,12 +127,12 @@ module dkt_l2_front
       end
     end
 
-    // The hold register loads every cycle, so the late grants do not reach a wide enable. It is
-    // read only after a cycle in which some bank did not grant, and that cycle loaded it.
     always_ff @(posedge clk_i) begin
-      hold_q <= hold_d;
-      for (int bank = 0; bank < L2_BANKS; bank++) begin
-        held_size_q[bank] <= lookup_o[bank][core].size;
+      if (held_valid_d != '0) begin
+        hold_q <= hold_d;
+        for (int bank = 0; bank < L2_BANKS; bank++) begin
+          held_size_q[bank] <= lookup_o[bank][core].size;
+        end
       end
     end
 
