@@ -1,7 +1,6 @@
 rtl/l2/dkt_l2_pkg.sv
 rtl/l2/dkt_l2_front.sv
 rtl/l2/dkt_l2_probe.sv
-rtl/l2/dkt_l2_set_copy.sv
 rtl/l2/dkt_l2_bank.sv
 rtl/l2/dkt_l2_huge.sv
 rtl/l2/dkt_l2_collect.sv

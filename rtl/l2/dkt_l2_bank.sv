@@ -70,17 +70,13 @@ module dkt_l2_bank
 
   // arbitration
   logic [NUM_CORES-1:0][AGE_W-1:0] lookup_age_q;
-  logic [NUM_CORES-1:0] lookup_ripe;
+  logic [NUM_CORES-1:0] lookup_aged;
   logic [NUM_CORES-1:0] lookup_request;
   logic [NUM_CORES-1:0] lookup_pick;
-  logic [NUM_CORES-1:0] lookup_grant;
-  l2_set_t [NUM_CORES-1:0] core_set;
   logic [CORE_W-1:0] lookup_core;
   logic lookup_found;
   logic lookup_any;
   logic lookup_aged_any;
-  logic lookup_first;
-  logic lookup_take;
   logic [AGE_W-1:0] scrub_age_q;
   logic scrub_aged;
   logic scrub_guarded;
@@ -89,11 +85,6 @@ module dkt_l2_bank
   logic guard_used_q;
   bank_op_e fill_op;
   bank_op_e op;
-  logic other_fill;
-  logic other_probe;
-  l2_set_t other_set;
-  l2_set_t other_gated;
-  l2_set_t lookup_set;
   l2_set_t set;
   l2_lookup_t lookup_selected;
 
@@ -150,10 +141,8 @@ module dkt_l2_bank
   assign fill_op = fill_state_q == FILL_WRITE ? BANK_FILL_WRITE : BANK_FILL_READ;
   assign guard_open = !guard_used_q;
 
-  // The slices hold a lookup until it is granted, so an aged count implies a valid request and
-  // the aged class is known from flops before the requests arrive.
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_age
-    assign lookup_ripe[core] = lookup_age_q[core] >= AGE_W'(AGE_LIMIT);
+    assign lookup_aged[core] = lookup_valid_i[core] && lookup_age_q[core] >= AGE_W'(AGE_LIMIT);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -164,12 +153,10 @@ module dkt_l2_bank
         lookup_age_q[core] <= lookup_age_q[core] + 1'b1;
       end
     end
-
-    `DKT_ASSUME(LookupHeld, lookup_valid_i[core] && !lookup_grant_o[core] |=> lookup_valid_i[core])
   end
 
-  assign lookup_aged_any = lookup_ripe != '0;
-  assign lookup_request = lookup_valid_i & (lookup_aged_any ? lookup_ripe : '1);
+  assign lookup_aged_any = lookup_aged != '0;
+  assign lookup_request = lookup_aged_any ? lookup_aged : lookup_valid_i;
 
   // an urgent scrub set ages too, and takes the guard after an aged fill and before lookups
   assign scrub_aged = scrub_valid_i && scrub_urgent_i && scrub_age_q >= AGE_W'(AGE_LIMIT);
@@ -229,54 +216,25 @@ module dkt_l2_bank
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .req_i    (lookup_request),
-    .advance_i(lookup_take),
+    .advance_i(op == BANK_LOOKUP),
     .grant_o  (lookup_pick),
     .index_o  (lookup_core),
     .found_o  (lookup_found)
   );
 
-  // A lookup owns the cycle when one is present and no earlier requester in the order above
-  // claims it. This is decoded apart from op so that only lookup_any is late on the address.
-  assign lookup_first = !(guard_open && fill_aged) && !scrub_guarded &&
-      (guard_open && lookup_aged_any ||
-       !probe_valid_i && !fill_request && !(scrub_valid_i && alive_q && scrub_urgent_i));
-  assign lookup_take = lookup_any && lookup_first;
-  assign lookup_grant = lookup_take ? lookup_pick : '0;
-  assign lookup_grant_o = lookup_grant;
+  assign lookup_grant_o  = op == BANK_LOOKUP ? lookup_pick : '0;
   assign lookup_selected = lookup_i[lookup_core];
-  assign probe_pop_o = op == BANK_PROBE;
-
-  // set of the other requesters
-  assign other_fill = guard_open && fill_aged ||
-      !scrub_guarded && !(guard_open && lookup_aged_any) && !probe_valid_i && fill_request;
-  assign other_probe = !(guard_open && fill_aged) && !scrub_guarded &&
-      !(guard_open && lookup_aged_any) && probe_valid_i;
+  assign probe_pop_o     = op == BANK_PROBE;
 
   always_comb begin
-    if (other_fill) begin
-      other_set = fill_set_q;
-    end else if (other_probe) begin
-      other_set = l2_place(ring_i[probe_ref_i.index].vpn, probe_ref_i.size).set;
-    end else begin
-      other_set = scrub_set_i;
-    end
+    unique case (op)
+      BANK_LOOKUP: set = l2_place(lookup_selected.vpn, lookup_selected.size).set;
+      BANK_PROBE: set = l2_place(ring_i[probe_ref_i.index].vpn, probe_ref_i.size).set;
+      BANK_FILL_READ, BANK_FILL_WRITE: set = fill_set_q;
+      BANK_SCRUB: set = scrub_set_i;
+      default: set = '0;
+    endcase
   end
-
-  assign other_gated = lookup_take ? '0 : other_set;
-
-  // set of the granted lookup, or zero
-  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_set
-    assign core_set[core] = l2_place(lookup_i[core].vpn, lookup_i[core].size).set;
-  end
-
-  always_comb begin
-    lookup_set = '0;
-    for (int core = 0; core < NUM_CORES; core++) begin
-      lookup_set |= lookup_grant[core] ? core_set[core] : '0;
-    end
-  end
-
-  assign set = lookup_set | other_gated;
 
   // a kill or probe in the write cycle itself still wins over the fill
   assign fill_fenced = context_hit(
@@ -287,19 +245,10 @@ module dkt_l2_bank
   assign write_commit = op == BANK_FILL_WRITE && !fill_fenced;
   assign write_mask = write_commit ? fill_clear_q | (L2_WAYS'(1'b1) << fill_way_q) : '0;
 
-  // One ram per way, so a fill writes exactly one of them. Every way ram gets its own copy of
-  // the address, because one gate driving all sixteen macro tiles is too slow before placement.
+  // one ram per way, so a fill writes exactly one of them
   for (genvar way = 0; way < L2_WAYS; way++) begin : g_way
-    l2_set_t ram_set;
-
     assign ram_enable[way] = (op != BANK_IDLE && op != BANK_FILL_WRITE) ||
         (write_commit && fill_way_q == l2_way_t'(way));
-
-    dkt_l2_set_copy u_set (
-      .lookup_set_i(lookup_set),
-      .other_set_i (other_gated),
-      .set_o       (ram_set)
-    );
 
     dkt_ram_sp #(
       .DATA_W($bits(l2_entry_t)),
@@ -308,7 +257,7 @@ module dkt_l2_bank
       .clk_i  (clk_i),
       .en_i   (ram_enable[way]),
       .we_i   (op == BANK_FILL_WRITE),
-      .addr_i (ram_set),
+      .addr_i (set),
       .wdata_i(fill_entry_q),
       .rdata_o(ram_rdata[way])
     );
@@ -554,13 +503,6 @@ module dkt_l2_bank
     end
   end
 
-  `DKT_ASSERT(TakeIsOp, lookup_take == (op == BANK_LOOKUP))
-  `DKT_ASSERT(LookupSet, op == BANK_LOOKUP |-> set == l2_place(lookup_selected.vpn,
-                                                               lookup_selected.size).set)
-  `DKT_ASSERT(ProbeSet, op == BANK_PROBE |-> set == l2_place(ring_i[probe_ref_i.index].vpn,
-                                                             probe_ref_i.size).set)
-  `DKT_ASSERT(FillSet, op == fill_op |-> set == fill_set_q)
-  `DKT_ASSERT(ScrubSet, op == BANK_SCRUB |-> set == scrub_set_i)
   `DKT_ASSERT_ONEHOT0(OneGrant, lookup_grant_o)
   `DKT_ASSERT(ArbiterSeesLookups, lookup_found == lookup_any)
   `DKT_ASSERT(OneHitPerKey, check_op_q == BANK_LOOKUP |-> $onehot0(hit))

@@ -42,13 +42,12 @@ module dkt_l2_front
     l2_lookup_t source;
     l2_lookup_t hold_d;
     l2_lookup_t hold_q;
+    l2_sizes_t want;
+    l2_sizes_t granted;
+    l2_sizes_t left_d;
+    l2_sizes_t left_q;
     logic hold_valid_q;
-    l2_bank_t [NUM_SIZES-1:0] fresh_bank;
-    logic [L2_BANKS-1:0] fresh_valid;
-    page_size_e [L2_BANKS-1:0] fresh_size;
-    logic [L2_BANKS-1:0] held_valid_d;
-    logic [L2_BANKS-1:0] held_valid_q;
-    page_size_e [L2_BANKS-1:0] held_size_q;
+    l2_bank_t [NUM_SIZES-1:0] bank_of;
 
     assign req_ready_o[core] = alive_q && !hold_valid_q;
     assign accept_o[core] = req_valid_i[core] && req_ready_o[core];
@@ -75,43 +74,33 @@ module dkt_l2_front
       accept_info_o[core].epoch = fresh.epoch;
     end
 
-    // The bank requests of a new lookup are decoded from the port and those of a held one come
-    // from flops, so the bank hash never sits behind the hold mux.
-    for (genvar size = 0; size < NUM_SIZES; size++) begin : g_size
-      assign fresh_bank[size] = l2_place(req_i[core].vpn, page_size_e'(size)).bank;
-    end
-
-    for (genvar bank = 0; bank < L2_BANKS; bank++) begin : g_fresh
-      always_comb begin
-        fresh_valid[bank] = 1'b0;
-        fresh_size[bank]  = SIZE_4K;
-        for (int size = 0; size < NUM_SIZES; size++) begin
-          if (req_i[core].sizes[size] && fresh_bank[size] == l2_bank_t'(bank)) begin
-            fresh_valid[bank] = 1'b1;
-            fresh_size[bank]  = page_size_e'(size);
-          end
-        end
-        fresh_valid[bank] = fresh_valid[bank] && accept_o[core] && !req_i[core].force_walk;
-      end
-    end
-
     // a held lookup blocks the port, so the two sources never compete
     assign source = hold_valid_q ? hold_q : fresh;
+    assign want = hold_valid_q ? left_q :
+        (accept_o[core] && !req_i[core].force_walk ? req_i[core].sizes : '0);
+
+    for (genvar size = 0; size < NUM_SIZES; size++) begin : g_size
+      assign bank_of[size] = l2_place(source.vpn, page_size_e'(size)).bank;
+      assign granted[size] = want[size] && lookup_grant_i[bank_of[size]][core];
+    end
 
     // bank requests
     for (genvar bank = 0; bank < L2_BANKS; bank++) begin : g_bank
       always_comb begin
-        lookup_valid_o[bank][core] = held_valid_q[bank] || fresh_valid[bank];
+        lookup_valid_o[bank][core] = 1'b0;
         lookup_o[bank][core] = source;
-        lookup_o[bank][core].size = hold_valid_q ? held_size_q[bank] : fresh_size[bank];
+        for (int size = 0; size < NUM_SIZES; size++) begin
+          if (want[size] && bank_of[size] == l2_bank_t'(bank)) begin
+            lookup_valid_o[bank][core] = 1'b1;
+            lookup_o[bank][core].size  = page_size_e'(size);
+          end
+        end
       end
-
-      assign held_valid_d[bank] = lookup_valid_o[bank][core] && !lookup_grant_i[bank][core];
-
-      `DKT_ASSERT(UngrantedStays, held_valid_d[bank] |=> lookup_valid_o[bank][core])
     end
 
-    // banks that did not grant retry from the hold register
+    // sizes that lost arbitration retry from the hold register
+    assign left_d = want & ~granted;
+
     always_comb begin
       hold_d = source;
       hold_d.stale = source.stale || context_hit(kill_i, source.vmid_idx, source.ctx_idx);
@@ -120,19 +109,16 @@ module dkt_l2_front
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hold_valid_q <= 1'b0;
-        held_valid_q <= '0;
+        left_q <= '0;
       end else begin
-        hold_valid_q <= held_valid_d != '0;
-        held_valid_q <= held_valid_d;
+        hold_valid_q <= left_d != '0;
+        left_q <= left_d;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (held_valid_d != '0) begin
+      if (left_d != '0) begin
         hold_q <= hold_d;
-        for (int bank = 0; bank < L2_BANKS; bank++) begin
-          held_size_q[bank] <= lookup_o[bank][core].size;
-        end
       end
     end
 
@@ -140,10 +126,8 @@ module dkt_l2_front
         RequestHeld,
         req_valid_i[core] && !req_ready_o[core] |=> req_valid_i[core] && $stable(req_i[core]))
     `DKT_ASSERT(ProbesInOwnBanks,
-                req_valid_i[core] |->
-                fresh_bank[0] != fresh_bank[1] && fresh_bank[0] != fresh_bank[2] &&
-                fresh_bank[1] != fresh_bank[2])
-    `DKT_ASSERT(HeldOnlyWhenHolding, held_valid_q != '0 |-> hold_valid_q)
+                want != '0 |->
+                bank_of[0] != bank_of[1] && bank_of[0] != bank_of[2] && bank_of[1] != bank_of[2])
     `DKT_ASSERT_KNOWN(ReadyKnown, req_ready_o[core])
   end
 

@@ -4,7 +4,6 @@
 rtl/dkt_pkg.sv
 -f rtl/wc/dkt_wc.f
 rtl/l2/dkt_l2_pkg.sv
-rtl/l2/dkt_l2_set_copy.sv
 rtl/l2/dkt_l2_bank.sv
 dv/unit/wc/tb_wc.vlt
 dv/unit/wc/tb_wc.sv
