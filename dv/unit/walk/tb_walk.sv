@@ -304,6 +304,8 @@ module tb_walk;
   int read_latency_min = 1;
   int read_latency_max = 6;
   int read_error_pct = 0;
+  bit error_word_set = 0;
+  logic [PA_W-4:0] error_word;
   int cache_latency_min = 1;
   int cache_latency_max = 3;
   int cache_ready_pct = 80;
@@ -341,6 +343,7 @@ module tb_walk;
   int restarts;
   int no_fill_answers;
   int faults_seen[3];
+  int final_g_access_faults;
   int fills_seen[4];
   int shadows_running;
 
@@ -1135,6 +1138,9 @@ module tb_walk;
         read.resp = AXI_RESP_OKAY;
         if ($urandom_range(0, 999) < read_error_pct) begin
           read.resp = coin() ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+        end
+        if (error_word_set && ar.addr[PA_W-1:3] == error_word) begin
+          read.resp = AXI_RESP_SLVERR;
         end
         reads_in_flight.push_back(read);
         o = '{kind: OBS_READ, default: 0};
@@ -2346,6 +2352,8 @@ module tb_walk;
     walks_done++;
     if (o.result.no_fill) no_fill_answers++;
     if (o.result.fault_point != FAULT_AT_NONE) faults_seen[int'(o.result.fault_class)]++;
+    if (o.result.fault_point == FAULT_AT_FINAL_G && o.result.fault_class == FAULT_ACCESS)
+      final_g_access_faults++;
     if (!t.identity && !killed_during(w, o.cycle) && t.point == FAULT_AT_NONE) begin
       if (o.result.epoch != o.epoch_now) begin
         fail($sformatf("walker %0d: result epochs %h, current %h", w, o.result.epoch, o.epoch_now));
@@ -2642,6 +2650,48 @@ module tb_walk;
         $display("warm walk, vs levels %0d g levels %0d: %0d reads, expected %0d",
                  ctx_vs_levels[ctx], vm_g_levels[ctx_vmid[ctx]], reads_of[last_walker], expected);
         if (reads_of[last_walker] != expected) fail("warm walk read count");
+      end
+    end
+    vswc_mode = CACHE_RANDOM;
+    gtlb_mode = CACHE_RANDOM;
+  endtask
+
+  // an axi error on each g-stage read of the final gpa, after a 4k vs leaf
+  task automatic test_final_g_error();
+    int walked_contexts[$];
+    walked_contexts = '{
+        ctx_sv39_sv39x4,
+        ctx_sv48_sv48x4,
+        ctx_sv39_sv48x4,
+        ctx_sv48_sv39x4,
+        ctx_bare_sv39x4,
+        ctx_bare_sv48x4
+    };
+    vswc_mode = CACHE_MISS;
+    gtlb_mode = CACHE_MISS;
+    foreach (walked_contexts[i]) begin
+      int ctx;
+      logic [VPN_W-1:0] vpn;
+      path_entry_t path[$];
+      ctx = walked_contexts[i];
+      if (!map_page(ctx, SZ_4K, SZ_4K, vpn)) $fatal(1, "no room for a mapping");
+      walk_path(ctx, vpn, path);
+      foreach (path[j]) begin
+        int faults_before;
+        int fills_before;
+        if (!path[j].g_stage || !path[j].final_g) continue;
+        faults_before = final_g_access_faults;
+        fills_before = fills_seen.sum();
+        error_word = path[j].word;
+        error_word_set = 1;
+        launch(ctx, vpn);
+        wait_idle();
+        error_word_set = 0;
+        $display("error on the level %0d g read of the final gpa, vs levels %0d g levels %0d",
+                 path[j].level, ctx_vs_levels[ctx], vm_g_levels[ctx_vmid[ctx]]);
+        if (final_g_access_faults != faults_before + 1)
+          fail("no access fault at the final g stage");
+        if (fills_seen.sum() != fills_before) fail("a walk with an axi error filled");
       end
     end
     vswc_mode = CACHE_RANDOM;
@@ -3399,6 +3449,7 @@ module tb_walk;
         read_error_pct = 60;
         test_sizes(2);
       end
+      "final_g_error": test_final_g_error();
       "poison": test_poison(300, 3);
       "restart": test_restart();
       "restart_limit": test_restart_limit();
