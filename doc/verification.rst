@@ -499,8 +499,9 @@ Unit testbenches
        poisoned walkers, result broadcast with every slot exactly once.
    * - dv/unit/walk
      - Every mode and leaf size at both stages, every structural fault, AXI
-       errors, exact read counts, poison at every step with restart, 16 walks
-       in flight, backpressure and reset. A fence swept over the end of a
+       errors at random and on every G-stage read of the final guest-physical
+       address (an access fault with no fill), exact read counts, poison at
+       every step with restart, 16 walks in flight, backpressure and reset. A fence swept over the end of a
        walk must set ``no_fill`` whenever it lands before the cycle in which
        the result is presented.
    * - dv/unit/sdn
