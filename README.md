@@ -179,5 +179,4 @@ still fails.
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
-| Global leaves in random traffic | The world of the `random` test sets the G bit on about 5% of VS leaves, and other address spaces of the same VMID can map pages inside such a leaf without it. The block then answers those pages from the global leaf, which the privileged specification allows for a mapping wrongly marked global, while the model translates every request through its own tables. Seeds outside `dv/tb/tests` can fail this way (`random` seed 108 with `+requests=20000`, 31 mismatches on one page), so a mismatch on a page covered by another space's global leaf is not a design fault. |
 | L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. No test checks that case on its own. |
