@@ -535,8 +535,16 @@
     int order[$];
     int busy_takes;
 
+    // leaves of one vmid must not overlap, or a lookup may hit either of them
     for (int size = 0; size < 3; size++) begin
-      leaf[size] = pick_page() & size_cover(size);
+      bit overlap;
+      do begin
+        leaf[size] = pick_page() & size_cover(size);
+        overlap = 1'b0;
+        for (int smaller = 0; smaller < size; smaller++) begin
+          overlap |= (leaf[smaller] & size_cover(size)) == leaf[size];
+        end
+      end while (overlap);
       base[size] = random_ppn();
       g_put(1, leaf[size], size, base[size]);
       g_put(2, leaf[size], size, base[size]);
