@@ -238,6 +238,8 @@ module tb_wc;
   wc_legal_t vs_exp;
   bit [WALKER_W-1:0] vs_exp_walker;
   gw_rec_t gw_view[$];
+  int vs_occupied;
+  int gw_occupied;
   bit g_fill_doomed;
   longint g_fill_wait;
   longint scrub_wait;
@@ -336,7 +338,7 @@ module tb_wc;
     return legal;
   endfunction
 
-  function automatic void vs_insert(vswc_fill_t f);
+  function automatic void vs_insert(vswc_fill_t f, int occupied);
     int found;
     bit [VPN_W-1:0] tag;
     tag = f.vpn & level_cover(int'(f.level));
@@ -348,7 +350,7 @@ module tb_wc;
       end
     end
     if (found < 0 || vs_m[found].maybe) begin
-      if (vs_m.size() - (found < 0 ? 0 : 1) >= VS_CAPACITY) begin
+      if (occupied - (found < 0 ? 0 : 1) >= VS_CAPACITY) begin
         foreach (vs_m[i]) vs_m[i].maybe = 1'b1;
       end
     end
@@ -381,7 +383,7 @@ module tb_wc;
     return legal;
   endfunction
 
-  function automatic void gw_insert(gwc_fill_t f);
+  function automatic void gw_insert(gwc_fill_t f, int occupied);
     int found;
     bit [GPPN_W-1:0] tag;
     tag = f.gppn & level_cover(int'(f.level));
@@ -390,7 +392,7 @@ module tb_wc;
       if (gw_m[i].vmid == f.vmid_idx && gw_m[i].level == f.level && gw_m[i].tag == tag) found = i;
     end
     if (found < 0 || gw_m[found].maybe) begin
-      if (gw_m.size() - (found < 0 ? 0 : 1) >= GW_CAPACITY) begin
+      if (occupied - (found < 0 ? 0 : 1) >= GW_CAPACITY) begin
         foreach (gw_m[i]) gw_m[i].maybe = 1'b1;
       end
     end
@@ -932,6 +934,9 @@ module tb_wc;
 
     // vs walk cache: clears, then the fill
     if (kill.valid) stat_kills++;
+
+    // the array places a fill among the entries valid before this cycle's clears
+    vs_occupied = vs_m.size();
     for (int i = vs_m.size() - 1; i >= 0; i--) begin
       if (vs_cleared(vs_m[i], kill, va_probe)) vs_m.delete(i);
     end
@@ -941,12 +946,13 @@ module tb_wc;
       if (vs_fill.epoch.vs_epoch == vs_epoch[vs_fill.vmid_idx]
           && vs_fill.epoch.ctx_epoch == cx_epoch[vs_fill.ctx_idx]
           && !vs_cleared(as_rec, kill, va_probe)) begin
-        vs_insert(vs_fill);
+        vs_insert(vs_fill, vs_occupied);
       end
     end
 
     // g walk cache: the view of this cycle answers the compare of this cycle
     gw_view.delete();
+    gw_occupied = gw_m.size();
     foreach (gw_m[i]) if (!gw_cleared(gw_m[i], kill, gpa_probe)) gw_view.push_back(gw_m[i]);
     for (int i = gw_m.size() - 1; i >= 0; i--) begin
       if (gw_cleared(gw_m[i], kill, gpa_probe)) gw_m.delete(i);
@@ -956,7 +962,7 @@ module tb_wc;
       as_rec = '{gw_fill.vmid_idx, gw_fill.level, gw_fill.gppn, '0, 1'b0};
       if (gw_fill.g_epoch == g_epoch[gw_fill.vmid_idx] && !gw_cleared(as_rec, kill, gpa_probe)
           && !probe_covers(gw_fill.vmid_idx, gw_fill.gppn, level_cover(int'(gw_fill.level)))) begin
-        gw_insert(gw_fill);
+        gw_insert(gw_fill, gw_occupied);
       end
     end
 
