@@ -189,5 +189,5 @@ still fails.
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
 | Pending remaps in `bcast_random` | The model matches whole table versions, plus the changes that an answered fence binds. `bcast_random` can leave a VS remap and a G remap of one VM pending at the same time, and a walk that reads the new VS leaf while it uses an older cached G translation then matches no version, although the interface allows either version of each entry until its fence. Seed 7 fails on one guest page at instance 1 (two answers, ppn only) and is listed in `dv/known_issues.txt`. Its fence trace points to this cause, which has not been confirmed with a trace of the remaps. The stress tests `bcast_flood` and `bcast_walk_mix` keep at most one remap per VM pending. |
 | Cover of the phase without credit delay in `bcast_backpressure` | The phase without credit delay requires link 0 down to run out of credit, but with credits returned at once it need not. Seeds 2 and 3 fail on that cover line alone and are listed in `dv/known_issues.txt`; every other check of those runs passes. |
-| Apply limit of the tree | A node stops taking broadcast applies when 32 wait for their dones. The flood test `bcast_flood` has held at most 26 at the root, so no test reaches that stop. |
+| Apply limit of the tree | An instance stops taking applies while it holds 32 between taking them and forwarding their dones. `bcast_flood` has reached at most 26 at the root, so no test reaches that stop. |
 | L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. No test checks that case on its own. |
