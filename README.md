@@ -131,46 +131,43 @@ of four instances two hops deep (root, two children, one grandchild).
 | Random translations on every instance with broadcast and local fences of every form from every instance, 12,000 requests and 240 fences on seeds 1 and 3, 6,000 and 120 on seed 2 | no mismatch, every request within the response bound | no mismatch, no request past the bound before its growth for covering fences | `bcast_random` (seeds 1, 2, 3) |
 | Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound grown by the restart limit (19,264 to 31,936 cycles) | 671 to 1,327 | `restart_limit` |
 
-`make synth` mapped the whole block once, with ABC taking each unit
-submodule alone, in 97 minutes with a peak of 3.3 GB. Its timing step had
-not finished when the session's figures were taken, so there is no
-whole-block slack yet.
+`make synth` synthesizes dkt_top at full size, with ABC mapping each unit
+submodule alone, and times the netlist at 2.6 ns and the slow corner before
+placement. Only data pins are timed, because the reset still fans out
+unbuffered. `scripts/synth_report` prints the figures below from the flow's
+reports. The run on the RTL as it stood before the fill-register change below
+took 90 minutes of synthesis with a peak of 3.3 GB, and 3 minutes of timing.
 
 | Figure | Measured |
 |---|---|
-| Cells of dkt_top, macros included | 1,703,144 |
-| Area of dkt_top, macros included | 237,505 um2 |
-| RAM macros (fakeram7_128x64) | 72, 24,800 um2 |
+| Cells of dkt_top, macros included | 1,710,784 |
+| Area of dkt_top, macros included | 238,090 um2 |
+| RAM macros (fakeram7_128x64) | 72 (64 in the L2 banks, 8 in the G-TLB) |
+| Worst setup slack | -20.7 ps (44 endpoints, total -866.9 ps) |
 
-The units below were each
-synthesized and timed alone by hand with the flow's own targets and the
-project's configuration (`make -f $FLOW_HOME/Makefile
-DESIGN_CONFIG=syn/config.mk DESIGN_NAME=<unit> synth`, then `run
-RUN_SCRIPT=syn/sta.tcl`), at 2.6 ns and the slow corner, before placement.
-Every data port carries the SDC's input or output delay of 30% of the period.
+Worst slack is given by the unit of the endpoint, among the 20,000 worst
+endpoints of the block.
 
-| Unit | Cells | Worst setup slack | Worst path |
-|---|---|---|---|
-| dkt_l1_slice | 76,514 | +709.2 ps | `core_resp_ready_i` to `drain_done_o` |
-| dkt_l2_bank | 57,990 | +456.9 ps | `scrub_urgent_i` to the replacement bits |
-| dkt_l2_collect | 88,749 | +194.5 ps | `bank_result_i` to `resp_o` |
-| dkt_l2_front | 31,309 | +529.6 ps | `req_i` to `lookup_o` |
-| dkt_wsched | 30,336 | +249.6 ps | `miss_i` to `miss_ready_o` |
-| dkt_ctx | 228,738 | +96.4 ps | `l2_fill_note_i` through the floor check of the second fence stage to `kill_o` |
-| dkt_vswc | 116,948 | +556.9 ps | `req_i` to the response register |
-| dkt_gtlb | 62,039 | +356.6 ps | `req_i` to `scrub_ready_o` |
-| dkt_scrub | 313 | +1,512.1 ps | `l2_ready_i` to the drain register |
+| Unit | Cells | Area (um2) | Macros | Worst setup slack |
+|---|---|---|---|---|
+| dkt_l1 | 649,247 | 84,769 | 0 | +134.9 ps |
+| dkt_l2 | 449,657 | 72,731 | 64 | above +300.0 ps |
+| dkt_ctx | 232,107 | 29,166 | 0 | above +300.0 ps |
+| dkt_walk | 135,657 | 18,449 | 0 | above +300.0 ps |
+| dkt_vswc | 116,755 | 14,030 | 0 | -20.7 ps |
+| dkt_gtlb | 62,546 | 10,556 | 8 | +169.3 ps |
+| dkt_sdn | 31,733 | 4,233 | 0 | above +300.0 ps |
+| dkt_wsched | 30,964 | 3,854 | 0 | above +300.0 ps |
+| dkt_sdn_relookup | 1,803 | 260 | 0 | above +300.0 ps |
+| dkt_scrub | 315 | 41 | 0 | above +300.0 ps |
 
-The port budgets do not bound paths that cross units, and these were not
-timed as one netlist. The tightest one found by adding the unit segments is
-the L2 hit in cycle 5: bank register to `result_o` 846 ps, collector
-`bank_result_i` to `resp_o` 796 ps, and slice `l2_resp_i` to its slot
-registers about 520 ps, about 2.2 ns of the 2.55 ns left after clock
-uncertainty. The L2 lookup in cycle 3 comes to about 1.3 ns: slice request
-register about 100 ps, front `req_i` to `lookup_valid_o` 349 ps, and bank
-`lookup_valid_i` to the RAM address 691 ps (789 ps to the read-stage
-register) plus the macro's 50 ps setup.
-dkt_l2_huge and dkt_l2_probe were not timed.
+Every failing endpoint was a bit of the VS walk cache's response register, at
+the end of one path through three units: the L2 fill register, the bank hash
+of its page into `fill_ready` and the fill note (600 ps), the floor check of
+dkt_ctx and its kill output to 64 loads (1,470 ps), and the walk-cache lookup.
+The L2 fill register now stores the fill's bank when it takes the fill, which
+removes the hash, about 400 ps, from that path. The run that times this change
+had not finished when these figures were taken.
 
 ## Known issues
 
@@ -182,7 +179,7 @@ still fails.
 | Issue | Reason |
 |---|---|
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
-| Whole-block timing not measured | `make synth` has mapped the whole block (see the measured results), but its slow-corner timing of the netlist had not finished when the figures were taken, so worst slack and the worst endpoints by unit are known only from the unit runs. Those come from synthesis before placement, with no wire load and with high-fanout nets unbuffered: the worst path of dkt_l2_bank ends in one gate driving the set address of the eight way RAMs and a register (17 loads, 530 ps). Paths between units are estimated from unit segments only. Layout and the gate-level check have not been run. |
+| Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The last whole-block run found one failing path (-20.7 ps), and the run on the RTL with its fix had not finished when the figures were taken (see the measured results). Layout (`make pnr`) and the gate-level check of the netlist in Icarus have not been run. |
 | Mutants | 28 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 is killed by `fence_inner_page`, where the fencing core keeps the old translation of a 4K or 64K combined entry under a VS 2M or 1G leaf after an hfence.vvma with an ASID at another page of the leaf. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is not enabled. `fence_fill_wait` killed it only through the FillHeld assumption of dkt_l2, and once that assumption allowed a poisoned walker to withdraw its waiting fill, the mutant survives both seeds (`scripts/run_mutants --only M27`), so no test shows the written fill as a wrong answer. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
