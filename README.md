@@ -179,7 +179,7 @@ still fails.
 | Issue | Reason |
 |---|---|
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
-| Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The last whole-block run found one failing path (-20.7 ps), and the run on the RTL with its fix had not finished when the figures were taken (see the measured results). Layout (`make pnr`) and the gate-level check of the netlist in Icarus have not been run. |
+| Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The last whole-block run found one failing path (-20.7 ps), and the run on the RTL with its fix had not finished when the figures were taken (see the measured results). No layout has been run, and no gate-level check of the netlist in Icarus. |
 | Mutants | 28 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 is killed by `fence_inner_page`, where the fencing core keeps the old translation of a 4K or 64K combined entry under a VS 2M or 1G leaf after an hfence.vvma with an ASID at another page of the leaf. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is not enabled. `fence_fill_wait` killed it only through the FillHeld assumption of dkt_l2, and once that assumption allowed a poisoned walker to withdraw its waiting fill, the mutant survives both seeds (`scripts/run_mutants --only M27`), so no test shows the written fill as a wrong answer. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
