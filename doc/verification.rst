@@ -907,8 +907,7 @@ property was not reached.
 Not yet run
 -----------
 
-Layout and the gate-level check have not been run, and the timing of the
-whole-block netlist has not completed. ``make coverage`` leaves out the
+Layout and the gate-level check have not been run. ``make coverage`` leaves out the
 four-instance testbench and the long top-level lines listed above.
 
 The README's known issues list names every test that fails and why.
