@@ -907,7 +907,7 @@ property was not reached.
 Not yet run
 -----------
 
-Layout and the gate-level check have not been run. ``make coverage`` leaves out the
-four-instance testbench and the long top-level lines listed above.
+Layout and the gate-level check have not been run. ``make coverage`` leaves
+out the four-instance testbench and the long top-level lines listed above.
 
 The README's known issues list names every test that fails and why.
