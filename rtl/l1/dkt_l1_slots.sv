@@ -367,11 +367,10 @@ module dkt_l1_slots
                     && (va_probe_i.vmid_mask[fill_q.binding.vmid_idx]
                      || va_probe_i.ctx_mask[fill_q.binding.ctx_idx])
                     && ((fill_q.vpn ^ va_probe_i.vpn) & fill_span) == '0;
-  assign fill_mark = kill_reaches(kill_i, fill_q.binding) || fill_probed;
+  assign fill_mark = fill_kill || fill_probed;
 
   // refill checks against the live contexts and epochs
-  assign fill_kill = kill_i.valid && (kill_i.vmid_mask[fill_q.binding.vmid_idx]
-                                  || kill_i.ctx_mask[fill_q.binding.ctx_idx]);
+  assign fill_kill = kill_reaches(kill_i, fill_q.binding);
 
   for (genvar cur = 0; cur < NUM_CUR; cur++) begin : g_cur
     assign cur_hit[cur] = cur_valid_i[cur]
