@@ -111,13 +111,13 @@ figures on `MEASURE` lines.
 | Epoch wraps under lookup traffic on every core, with every response and fence in its bound | no hang | 4 VS wraps (and 1 G wrap on seed 2) in about 1,030 fences | `epoch_wrap` |
 | Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 67.6% translated, no mismatch | `random` |
 
-Measured by `make coverage` (97 runs of unit testbenches and a `dv/tb`
+Measured by `make coverage` (100 runs of unit testbenches and a `dv/tb`
 subset, merged).
 
 | Figure | Target | Measured |
 |---|---|---|
-| Line coverage of `rtl/` | at least 90% | 99.4% (1,283 of 1,291) |
-| Branch coverage of `rtl/` | at least 90% | 99.0% (778 of 786) |
+| Line coverage of `rtl/` | at least 90% | 99.4% (1,296 of 1,304) |
+| Branch coverage of `rtl/` | at least 90% | 99.0% (774 of 782) |
 | Cover properties and test plan cover points | every one hit | every one hit |
 
 Measured by the four-instance testbench, `make test UNIT=dv/tree`, on a tree
