@@ -27,51 +27,29 @@ interface tb_link_if
   logic      [SDN_CLASSES-1:0][MAX_DELAY-1:0] down_line_q;
   logic      [SDN_CLASSES-1:0][MAX_DELAY-1:0] up_line_q;
 
-  // cycles since the delay last changed, up to MAX_DELAY
-  int                                         down_delay_q;
-  int                                         up_delay_q;
-  int                                         down_age_q;
-  int                                         up_age_q;
-  int                                         down_age;
-  int                                         up_age;
-
   initial begin
     down_delay = 0;
     up_delay   = 0;
   end
 
-  // The delay is changed only while no credit is on its way. Pulses that
-  // entered the line before the change are masked, because a longer delay
-  // would otherwise return the credits already delivered a second time.
-  assign down_age = down_delay != down_delay_q ? 0 : down_age_q;
-  assign up_age   = up_delay != up_delay_q ? 0 : up_age_q;
-
+  // The delay is changed only while no credit is on its way, because a new
+  // delay drops or repeats the pulses still in the line.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      down_line_q  <= '0;
-      up_line_q    <= '0;
-      down_delay_q <= 0;
-      up_delay_q   <= 0;
-      down_age_q   <= MAX_DELAY;
-      up_age_q     <= MAX_DELAY;
+      down_line_q <= '0;
+      up_line_q   <= '0;
     end else begin
       for (int c = 0; c < SDN_CLASSES; c++) begin
         down_line_q[c] <= {down_line_q[c][MAX_DELAY-2:0], down_credit_rx[c]};
         up_line_q[c]   <= {up_line_q[c][MAX_DELAY-2:0], up_credit_rx[c]};
       end
-      down_delay_q <= down_delay;
-      up_delay_q   <= up_delay;
-      down_age_q   <= down_age < MAX_DELAY ? down_age + 1 : MAX_DELAY;
-      up_age_q     <= up_age < MAX_DELAY ? up_age + 1 : MAX_DELAY;
     end
   end
 
   always_comb begin
     for (int c = 0; c < SDN_CLASSES; c++) begin
-      down_credit_tx[c] = down_delay == 0 ? down_credit_rx[c] :
-          down_age >= down_delay && down_line_q[c][down_delay-1];
-      up_credit_tx[c] = up_delay == 0 ? up_credit_rx[c] :
-          up_age >= up_delay && up_line_q[c][up_delay-1];
+      down_credit_tx[c] = down_delay == 0 ? down_credit_rx[c] : down_line_q[c][down_delay-1];
+      up_credit_tx[c]   = up_delay == 0 ? up_credit_rx[c] : up_line_q[c][up_delay-1];
     end
   end
 
