@@ -48,8 +48,11 @@ class tb_tree_test extends tb_case_list;
     completed = !tree.hung();
   endtask
 
+  // A returned credit stays in its link's delay line for LINK_MAX_DELAY cycles, and a longer
+  // delay set after the drain would return it a second time, so the drain waits it out.
   task drain_tree(string what);
     tree.wait_idle(4 * env.response_bound() + 20000, what);
+    repeat (LINK_MAX_DELAY) @(posedge tree.envs[0].vif.clk);
   endtask
 
   // guests with several address spaces each, and host spaces
