@@ -135,39 +135,45 @@ of four instances two hops deep (root, two children, one grandchild).
 submodule alone, and times the netlist at 2.6 ns and the slow corner before
 placement. Only data pins are timed, because the reset still fans out
 unbuffered. `scripts/synth_report` prints the figures below from the flow's
-reports. The run on the RTL as it stood before the fill-register change below
-took 90 minutes of synthesis with a peak of 3.3 GB, and 3 minutes of timing.
+reports. The last run took 100 minutes of synthesis with a peak of 3.4 GB,
+and 5 minutes of timing. Its RTL differs from the landed RTL only in one
+rewritten line of the L1 miss slots with the same logic.
 
 | Figure | Measured |
 |---|---|
-| Cells of dkt_top, macros included | 1,710,784 |
-| Area of dkt_top, macros included | 238,090 um2 |
+| Cells of dkt_top, macros included | 1,748,764 |
+| Area of dkt_top, macros included | 241,239 um2 |
 | RAM macros (fakeram7_128x64) | 72 (64 in the L2 banks, 8 in the G-TLB) |
-| Worst setup slack | -20.7 ps (44 endpoints, total -866.9 ps) |
+| Worst setup slack | -95.6 ps (206 endpoints, total -3,434.7 ps) |
 
 Worst slack is given by the unit of the endpoint, among the 20,000 worst
 endpoints of the block.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack |
 |---|---|---|---|---|
-| dkt_l1 | 649,247 | 84,769 | 0 | +134.9 ps |
-| dkt_l2 | 449,657 | 72,731 | 64 | above +300.0 ps |
-| dkt_ctx | 232,107 | 29,166 | 0 | above +300.0 ps |
-| dkt_walk | 135,657 | 18,449 | 0 | above +300.0 ps |
-| dkt_vswc | 116,755 | 14,030 | 0 | -20.7 ps |
-| dkt_gtlb | 62,546 | 10,556 | 8 | +169.3 ps |
-| dkt_sdn | 31,733 | 4,233 | 0 | above +300.0 ps |
-| dkt_wsched | 30,964 | 3,854 | 0 | above +300.0 ps |
-| dkt_sdn_relookup | 1,803 | 260 | 0 | above +300.0 ps |
-| dkt_scrub | 315 | 41 | 0 | above +300.0 ps |
+| dkt_l1 | 686,779 | 88,018 | 0 | +274.8 ps |
+| dkt_l2 | 451,005 | 72,910 | 64 | -95.6 ps |
+| dkt_ctx | 233,130 | 29,181 | 0 | above +318.6 ps |
+| dkt_walk | 135,657 | 18,449 | 0 | above +318.6 ps |
+| dkt_vswc | 116,622 | 14,047 | 0 | +3.9 ps |
+| dkt_gtlb | 60,725 | 10,218 | 8 | +142.8 ps |
+| dkt_sdn | 31,730 | 4,252 | 0 | above +318.6 ps |
+| dkt_wsched | 30,988 | 3,861 | 0 | above +318.6 ps |
+| dkt_sdn_relookup | 1,813 | 261 | 0 | above +318.6 ps |
+| dkt_scrub | 315 | 41 | 0 | above +318.6 ps |
 
-Every failing endpoint was a bit of the VS walk cache's response register, at
-the end of one path through three units: the L2 fill register, the bank hash
-of its page into `fill_ready` and the fill note (600 ps), the floor check of
-dkt_ctx and its kill output to 64 loads (1,470 ps), and the walk-cache lookup.
-The L2 fill register now stores the fill's bank when it takes the fill, which
-removes the hash, about 400 ps, from that path. The run that times this change
-had not finished when these figures were taken.
+Every failing endpoint is the set address of an L2 bank in cycle 3, the RAM
+address pins and the register that keeps the set: a front hold flop, the
+bank hash of the held lookup (730 ps), the bank arbitration (1,170 ps), and
+two unbuffered gates of 18 and 17 loads (535 ps each). The run before
+(the session's first RTL, 1,710,784 cells) had no L2 endpoint among its
+20,000 worst, with the same front and bank RTL, so this path's slack before
+placement moves by some 400 ps with the mapping. That run failed instead
+in one path through three units (-20.7 ps, 44 endpoints): the L2 fill
+register's bank hash into `fill_ready` and the fill note, the floor check
+of dkt_ctx and its kill output to 64 loads, and the walk-cache lookup into
+dkt_vswc's response register. The fill register now stores the fill's bank
+when it takes the fill, and that path has +3.9 ps.
 
 ## Known issues
 
@@ -179,7 +185,8 @@ still fails.
 | Issue | Reason |
 |---|---|
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
-| Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The last whole-block run found one failing path (-20.7 ps), and the run on the RTL with its fix had not finished when the figures were taken (see the measured results). No layout has been run, and no gate-level check of the netlist in Icarus. |
+| Cycle-3 set address of the L2 banks | `make synth` gives -95.6 ps (206 endpoints) on the path from a front hold flop through the bank hash and the bank arbitration to the set address, before placement and with two gates of 17 and 18 loads unbuffered (see the measured results). Moving the valid snapshot read to cycle 4 was the first attempt. The second, a front that keeps its per-bank requests in flops, a set chosen by an AND-OR on the one-hot grant and one address gate per way RAM, reached +456.9 ps and +529.6 ps in unit runs of dkt_l2_bank and dkt_l2_front, but its new assertion that an ungranted bank request stays requested failed on `epoch_wrap` seed 102 with the cause not found, so it was not kept. |
+| Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. No layout has been run, and no gate-level check of the netlist in Icarus. |
 | Mutants | 28 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 is killed by `fence_inner_page`, where the fencing core keeps the old translation of a 4K or 64K combined entry under a VS 2M or 1G leaf after an hfence.vvma with an ASID at another page of the leaf. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is not enabled. `fence_fill_wait` killed it only through the FillHeld assumption of dkt_l2, and once that assumption allowed a poisoned walker to withdraw its waiting fill, the mutant survives both seeds (`scripts/run_mutants --only M27`), so no test shows the written fill as a wrong answer. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
