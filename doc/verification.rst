@@ -618,6 +618,10 @@ Unit testbenches
    * - dv/unit/wc
      - VS walk cache levels and fences, G-TLB sizes, replacement, epochs,
        G walk cache, the lookup hold during a GPA probe, scrub and epoch wrap.
+   * - dv/unit/regs
+     - Every value of the register header in ``include/``, compiled as C,
+       against the encodings and flit field positions of ``dkt_pkg``, in
+       both directions, so a value missing from either side also fails.
 
 Formal
 ------

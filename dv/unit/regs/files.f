@@ -1,0 +1,4 @@
++incdir+rtl/lib
+rtl/dkt_pkg.sv
+dv/unit/regs/regs_dpi.c
+dv/unit/regs/tb_regs.sv

@@ -1,0 +1,148 @@
+module tb_regs;
+  import dkt_pkg::*;
+
+  import "DPI-C" function int dkt_regs_count();
+  import "DPI-C" function string dkt_regs_name(int index);
+  import "DPI-C" function int dkt_regs_value(int index);
+
+  int errors = 0;
+  int expected[string];
+
+  // lowest set bit of a flit with one field set
+  function automatic int flit_lsb(sdn_flit_t flit);
+    for (int bit_index = 0; bit_index < FLIT_W; bit_index++) begin
+      if (flit[bit_index]) return bit_index;
+    end
+    return -1;
+  endfunction
+
+  function automatic int perm_bit(perm_t perm);
+    return int'(4'(perm));
+  endfunction
+
+  task automatic package_values();
+    sdn_flit_t flit;
+    perm_t perm;
+
+    expected["OP_TRANSLATE"] = int'(OP_TRANSLATE);
+    expected["OP_SFENCE_VMA"] = int'(OP_SFENCE_VMA);
+    expected["OP_HFENCE_VVMA"] = int'(OP_HFENCE_VVMA);
+    expected["OP_HFENCE_GVMA"] = int'(OP_HFENCE_GVMA);
+    expected["ACC_LOAD"] = int'(ACC_LOAD);
+    expected["ACC_STORE"] = int'(ACC_STORE);
+    expected["ACC_EXEC"] = int'(ACC_EXEC);
+    expected["MODE_BARE"] = int'(MODE_BARE);
+    expected["MODE_SV39"] = int'(MODE_SV39);
+    expected["MODE_SV48"] = int'(MODE_SV48);
+    expected["MODE_SV39X4"] = int'(MODE_SV39);
+    expected["MODE_SV48X4"] = int'(MODE_SV48);
+    expected["RESP_OK"] = int'(RESP_OK);
+    expected["RESP_PAGE_FAULT"] = int'(RESP_PAGE_FAULT);
+    expected["RESP_GUEST_PAGE_FAULT"] = int'(RESP_GUEST_PAGE_FAULT);
+    expected["RESP_ACCESS_FAULT"] = int'(RESP_ACCESS_FAULT);
+    expected["SIZE_4K"] = int'(SIZE_4K);
+    expected["SIZE_64K"] = int'(SIZE_64K);
+    expected["SIZE_2M"] = int'(SIZE_2M);
+    expected["SIZE_1G"] = int'(SIZE_1G);
+    expected["EXC_INST_ACCESS"] = int'(EXC_INST_ACCESS);
+    expected["EXC_LOAD_ACCESS"] = int'(EXC_LOAD_ACCESS);
+    expected["EXC_STORE_ACCESS"] = int'(EXC_STORE_ACCESS);
+    expected["EXC_INST_PAGE"] = int'(EXC_INST_PAGE);
+    expected["EXC_LOAD_PAGE"] = int'(EXC_LOAD_PAGE);
+    expected["EXC_STORE_PAGE"] = int'(EXC_STORE_PAGE);
+    expected["EXC_INST_GUEST_PAGE"] = int'(EXC_INST_GUEST_PAGE);
+    expected["EXC_LOAD_GUEST_PAGE"] = int'(EXC_LOAD_GUEST_PAGE);
+    expected["EXC_STORE_GUEST_PAGE"] = int'(EXC_STORE_GUEST_PAGE);
+
+    // response permission bits
+    perm = '0;
+    perm.u = 1'b1;
+    expected["PERM_U"] = perm_bit(perm);
+    perm = '0;
+    perm.x = 1'b1;
+    expected["PERM_X"] = perm_bit(perm);
+    perm = '0;
+    perm.w = 1'b1;
+    expected["PERM_W"] = perm_bit(perm);
+    perm = '0;
+    perm.r = 1'b1;
+    expected["PERM_R"] = perm_bit(perm);
+
+    // flit field positions
+    flit = '0;
+    flit.msg = sdn_msg_e'(1);
+    expected["FLIT_MSG_LSB"] = flit_lsb(flit);
+    flit = '0;
+    flit.origin = 1;
+    expected["FLIT_ORIGIN_LSB"] = flit_lsb(flit);
+    flit = '0;
+    flit.tag = 1;
+    expected["FLIT_TAG_LSB"] = flit_lsb(flit);
+    flit = '0;
+    flit.op = req_op_e'(1);
+    expected["FLIT_OP_LSB"] = flit_lsb(flit);
+    flit = '0;
+    flit.virt = 1'b1;
+    expected["FLIT_VIRT_BIT"] = flit_lsb(flit);
+    flit = '0;
+    flit.rs1_x0 = 1'b1;
+    expected["FLIT_RS1_X0_BIT"] = flit_lsb(flit);
+    flit = '0;
+    flit.rs2_x0 = 1'b1;
+    expected["FLIT_RS2_X0_BIT"] = flit_lsb(flit);
+    flit = '0;
+    flit.vmid = 1;
+    expected["FLIT_VMID_LSB"] = flit_lsb(flit);
+    flit = '0;
+    flit.rs2 = 1;
+    expected["FLIT_RS2_LSB"] = flit_lsb(flit);
+    flit = '0;
+    flit.page = 1;
+    expected["FLIT_PAGE_LSB"] = flit_lsb(flit);
+    flit = '0;
+    flit.hold = 1'b1;
+    expected["FLIT_HOLD_BIT"] = flit_lsb(flit);
+
+    expected["MSG_REQUEST"] = int'(SDN_MSG_REQUEST);
+    expected["MSG_APPLY"] = int'(SDN_MSG_APPLY);
+    expected["MSG_ACK"] = int'(SDN_MSG_ACK);
+    expected["MSG_DONE"] = int'(SDN_MSG_DONE);
+    expected["MSG_HOLD"] = int'(SDN_MSG_HOLD);
+  endtask
+
+  initial begin
+    string name;
+    int value;
+    int seen[string];
+
+    package_values();
+
+    // every header value against the package
+    for (int index = 0; index < dkt_regs_count(); index++) begin
+      name = dkt_regs_name(index);
+      value = dkt_regs_value(index);
+      seen[name] = 1;
+      if (!expected.exists(name)) begin
+        $display("ERROR: header value DKT_%s has no package counterpart", name);
+        errors++;
+      end else if (expected[name] != value) begin
+        $display("ERROR: DKT_%s is %0d in the header and %0d in dkt_pkg", name, value,
+                 expected[name]);
+        errors++;
+      end
+    end
+
+    // every package value in the header
+    foreach (expected[key]) begin
+      if (!seen.exists(key)) begin
+        $display("ERROR: DKT_%s is missing from the header", key);
+        errors++;
+      end
+    end
+
+    $display("MEASURE header values checked: %0d", dkt_regs_count());
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

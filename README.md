@@ -48,7 +48,7 @@ What is not yet done or not yet measured is listed under known issues below.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, with `.f` file lists (`rtl/dkt_top.f` is the whole block) |
-| `dv/unit/` | unit testbenches (library, context tables, walk scheduler, walker, walk caches and L2 bank, fence unit and tree links) |
+| `dv/unit/` | unit testbenches (library, context tables, walk scheduler, walker, walk caches and L2 bank, fence unit and tree links, register header) |
 | `dv/tb/` | single-instance top-level testbench |
 | `dv/tree/` | four-instance top-level testbench (a shootdown tree two hops deep) |
 | `dv/formal/` | SymbiYosys proofs of the common library |
