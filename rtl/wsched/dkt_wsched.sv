@@ -3,21 +3,28 @@
 module dkt_wsched
   import dkt_pkg::*;
   import dkt_wsched_pkg::*;
-(
+#(
+  parameter  int WALKERS         = NUM_WALKERS,
+  parameter  int PENDING_ENTRIES = PENDING_DEPTH,
+  parameter  int LANES           = MISS_LANES,
+  parameter  int SLOTS           = NUM_SLOTS,
+  localparam int WALKER_BITS     = $clog2(WALKERS),
+  localparam int PENDING_BITS    = $clog2(PENDING_ENTRIES)
+) (
   input logic clk_i,
   input logic rst_ni,
 
   // misses from the l2 banks
-  input  logic      [MISS_LANES-1:0] miss_valid_i,
-  output logic      [MISS_LANES-1:0] miss_ready_o,
-  input  miss_req_t [MISS_LANES-1:0] miss_i,
+  input  logic      [LANES-1:0] miss_valid_i,
+  output logic      [LANES-1:0] miss_ready_o,
+  input  miss_req_t [LANES-1:0] miss_i,
 
   // walker allocation
-  output logic                          start_valid_o,
-  input  logic                          start_ready_i,
-  output walk_start_t                   start_o,
-  input  logic        [NUM_WALKERS-1:0] walker_free_i,
-  input  logic        [NUM_WALKERS-1:0] walker_attach_ok_i,
+  output logic                      start_valid_o,
+  input  logic                      start_ready_i,
+  output walk_start_t               start_o,
+  input  logic        [WALKERS-1:0] walker_free_i,
+  input  logic        [WALKERS-1:0] walker_attach_ok_i,
 
   // walk results
   input  logic        done_valid_i,
@@ -26,43 +33,43 @@ module dkt_wsched
   output walk_bcast_t bcast_o,
 
   // pinning references
-  output ctx_ref_t [PENDING_DEPTH-1:0] pending_ref_o
+  output ctx_ref_t [PENDING_ENTRIES-1:0] pending_ref_o
 );
 
   logic active_q;
 
   // pending queue
-  logic [PENDING_DEPTH-1:0] pending_valid_d;
-  logic [PENDING_DEPTH-1:0] pending_valid_q;
-  logic [PENDING_DEPTH-1:0] pending_alloc;
-  logic [PENDING_DEPTH-1:0] pending_taken;
-  miss_key_t [PENDING_DEPTH-1:0] pending_key_q;
-  logic [PENDING_DEPTH-1:0][VMID_IDX_W-1:0] pending_vmid_q;
+  logic [PENDING_ENTRIES-1:0] pending_valid_d;
+  logic [PENDING_ENTRIES-1:0] pending_valid_q;
+  logic [PENDING_ENTRIES-1:0] pending_alloc;
+  logic [PENDING_ENTRIES-1:0] pending_taken;
+  miss_key_t [PENDING_ENTRIES-1:0] pending_key_q;
+  logic [PENDING_ENTRIES-1:0][VMID_IDX_W-1:0] pending_vmid_q;
 
   // walker records
-  logic [NUM_WALKERS-1:0] walker_busy_d;
-  logic [NUM_WALKERS-1:0] walker_busy_q;
-  logic [NUM_WALKERS-1:0] walker_attachable;
-  logic [NUM_WALKERS-1:0] walker_started;
-  logic [NUM_WALKERS-1:0] walker_done;
-  miss_key_t [NUM_WALKERS-1:0] walker_key_q;
+  logic [WALKERS-1:0] walker_busy_d;
+  logic [WALKERS-1:0] walker_busy_q;
+  logic [WALKERS-1:0] walker_attachable;
+  logic [WALKERS-1:0] walker_started;
+  logic [WALKERS-1:0] walker_done;
+  miss_key_t [WALKERS-1:0] walker_key_q;
 
   // lane placement
-  logic [MISS_LANES-1:0] lane_accept;
-  slot_owner_t [MISS_LANES-1:0] lane_owner;
-  logic [MISS_LANES-1:0][PENDING_DEPTH-1:0] lane_alloc;
-  logic [MISS_LANES-1:0][NUM_SLOTS-1:0] lane_slot;
-  logic [MISS_LANES-1:0] lane_to_walker;
-  logic [MISS_LANES-1:0] lane_to_start;
+  logic [LANES-1:0] lane_accept;
+  slot_owner_t [LANES-1:0] lane_owner;
+  logic [LANES-1:0][PENDING_ENTRIES-1:0] lane_alloc;
+  logic [LANES-1:0][SLOTS-1:0] lane_slot;
+  logic [LANES-1:0] lane_to_walker;
+  logic [LANES-1:0] lane_to_start;
 
   // slot owners
-  logic [NUM_SLOTS-1:0] owned_d;
-  logic [NUM_SLOTS-1:0] owned_q;
-  slot_owner_t [NUM_SLOTS-1:0] owner_d;
-  slot_owner_t [NUM_SLOTS-1:0] owner_q;
-  logic [NUM_SLOTS-1:0] attach_any;
-  slot_owner_t [NUM_SLOTS-1:0] attach_owner;
-  logic [NUM_SLOTS-1:0] released;
+  logic [SLOTS-1:0] owned_d;
+  logic [SLOTS-1:0] owned_q;
+  slot_owner_t [SLOTS-1:0] owner_d;
+  slot_owner_t [SLOTS-1:0] owner_q;
+  logic [SLOTS-1:0] attach_any;
+  slot_owner_t [SLOTS-1:0] attach_owner;
+  logic [SLOTS-1:0] released;
   slot_owner_t done_owner;
   slot_owner_t start_entry_owner;
   slot_owner_t start_walker_owner;
@@ -74,19 +81,29 @@ module dkt_wsched
   logic start_valid_q;
   walk_start_t start_d;
   walk_start_t start_q;
-  logic [PENDING_W-1:0] start_entry_d;
-  logic [PENDING_W-1:0] start_entry_q;
-  logic [PENDING_DEPTH-1:0] oldest_grant;
-  logic [PENDING_W-1:0] oldest_index;
+  logic [PENDING_BITS-1:0] start_entry_d;
+  logic [PENDING_BITS-1:0] start_entry_q;
+  logic [PENDING_ENTRIES-1:0] oldest_grant;
+  logic [PENDING_BITS-1:0] oldest_index;
   miss_key_t oldest_key;
   logic [VMID_IDX_W-1:0] oldest_vmid;
   logic oldest_found;
-  logic [NUM_WALKERS-1:0] free_walkers;
-  logic [WALKER_W-1:0] free_index;
+  logic [WALKERS-1:0] free_walkers;
+  logic [WALKER_BITS-1:0] free_index;
   logic free_found;
 
   logic done_fire;
+
+  // ownership checks
+  logic [SLOTS-1:0] owner_live;
+  logic [PENDING_ENTRIES-1:0] pending_holds;
+  logic [PENDING_ENTRIES-1:0] pending_unique;
+  logic [WALKERS-1:0] walker_holds;
+  logic [WALKERS-1:0] walker_referenced;
   logic start_key_held;
+  logic [WALKER_BITS-1:0] start_walker;
+  logic start_on_free;
+  logic start_from_pending;
 
   // ports come up one cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,13 +118,13 @@ module dkt_wsched
   assign done_ready_o = active_q;
   assign done_fire = done_valid_i && active_q;
 
-  for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_walker_event
+  for (genvar walker = 0; walker < WALKERS; walker++) begin : g_walker_event
     assign walker_started[walker] = start_fire && start_q.walker == WALKER_W'(walker);
     assign walker_done[walker] = done_fire && done_i.walker == WALKER_W'(walker);
   end
 
-  for (genvar entry = 0; entry < PENDING_DEPTH; entry++) begin : g_entry_event
-    assign pending_taken[entry] = start_valid_q && start_entry_q == PENDING_W'(entry);
+  for (genvar entry = 0; entry < PENDING_ENTRIES; entry++) begin : g_entry_event
+    assign pending_taken[entry] = start_valid_q && start_entry_q == PENDING_BITS'(entry);
   end
 
   // A walker takes no miss in the cycle its result is accepted, which keeps
@@ -115,7 +132,11 @@ module dkt_wsched
   assign walker_attachable = walker_busy_q & walker_attach_ok_i & ~walker_done;
 
   // merge and allocation
-  dkt_wsched_merge u_merge (
+  dkt_wsched_merge #(
+    .WALKERS        (WALKERS),
+    .PENDING_ENTRIES(PENDING_ENTRIES),
+    .LANES          (LANES)
+  ) u_merge (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .active_i           (active_q),
@@ -134,13 +155,13 @@ module dkt_wsched
 
   always_comb begin
     pending_alloc = '0;
-    for (int lane = 0; lane < MISS_LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       pending_alloc |= lane_alloc[lane];
     end
   end
 
   // pending entries
-  assign pending_valid_d = (pending_valid_q & ~(pending_taken & {PENDING_DEPTH{start_fire}}))
+  assign pending_valid_d = (pending_valid_q & ~(pending_taken & {PENDING_ENTRIES{start_fire}}))
                          | pending_alloc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -151,14 +172,14 @@ module dkt_wsched
     end
   end
 
-  for (genvar entry = 0; entry < PENDING_DEPTH; entry++) begin : g_pending
+  for (genvar entry = 0; entry < PENDING_ENTRIES; entry++) begin : g_pending
     miss_key_t key_d;
     logic [VMID_IDX_W-1:0] vmid_d;
 
     always_comb begin
       key_d  = '0;
       vmid_d = '0;
-      for (int lane = 0; lane < MISS_LANES; lane++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
         if (lane_alloc[lane][entry]) begin
           key_d |= miss_key_t'{ctx_idx: miss_i[lane].ctx_idx, vpn: miss_i[lane].vpn};
           vmid_d |= miss_i[lane].vmid_idx;
@@ -194,7 +215,7 @@ module dkt_wsched
     end
   end
 
-  for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_walker
+  for (genvar walker = 0; walker < WALKERS; walker++) begin : g_walker
     always_ff @(posedge clk_i) begin
       if (walker_started[walker]) begin
         walker_key_q[walker] <= '{ctx_idx: start_q.ctx_idx, vpn: start_q.vpn};
@@ -203,11 +224,11 @@ module dkt_wsched
   end
 
   // attach decode per lane
-  for (genvar lane = 0; lane < MISS_LANES; lane++) begin : g_lane_slot
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_slot
     logic [CORE_W+SLOT_W-1:0] number;
 
     assign number = {miss_i[lane].core, miss_i[lane].slot};
-    assign lane_slot[lane] = lane_accept[lane] ? NUM_SLOTS'(1) << number : '0;
+    assign lane_slot[lane] = lane_accept[lane] ? SLOTS'(1) << number : '0;
     assign lane_to_walker[lane] = lane_accept[lane] && !lane_owner[lane].pending;
     assign lane_to_start[lane] = lane_accept[lane] && lane_owner[lane] == start_entry_owner;
   end
@@ -217,14 +238,14 @@ module dkt_wsched
   assign start_entry_owner = '{pending: 1'b1, index: RECORD_W'(start_entry_q)};
   assign start_walker_owner = '{pending: 1'b0, index: RECORD_W'(start_q.walker)};
 
-  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     slot_owner_t owner_next;
     logic moved;
 
     always_comb begin
       attach_any[slot]   = 1'b0;
       attach_owner[slot] = '0;
-      for (int lane = 0; lane < MISS_LANES; lane++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
         if (lane_slot[lane][slot]) begin
           attach_any[slot] = 1'b1;
           attach_owner[slot] |= lane_owner[lane];
@@ -253,11 +274,11 @@ module dkt_wsched
   end
 
   // result broadcast
-  assign bcast_o = '{valid: done_fire, slots: released, result: done_i.result};
+  assign bcast_o = '{valid: done_fire, slots: NUM_SLOTS'(released), result: done_i.result};
 
   // oldest pending entry on the lowest free walker
   dkt_age_matrix #(
-    .WIDTH(PENDING_DEPTH)
+    .WIDTH(PENDING_ENTRIES)
   ) u_age (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
@@ -269,12 +290,12 @@ module dkt_wsched
   );
 
   assign free_walkers = walker_free_i & ~walker_busy_q
-                      & ~({NUM_WALKERS{start_valid_q}} & (NUM_WALKERS'(1) << start_q.walker));
+                      & ~({WALKERS{start_valid_q}} & (WALKERS'(1) << start_q.walker));
 
   // only the index of the free walker is used
   /* verilator lint_off PINCONNECTEMPTY */
   dkt_find_first #(
-    .WIDTH(NUM_WALKERS)
+    .WIDTH(WALKERS)
   ) u_free_walker (
     .req_i  (free_walkers),
     .grant_o(),
@@ -286,7 +307,7 @@ module dkt_wsched
   always_comb begin
     oldest_key  = '0;
     oldest_vmid = '0;
-    for (int entry = 0; entry < PENDING_DEPTH; entry++) begin
+    for (int entry = 0; entry < PENDING_ENTRIES; entry++) begin
       if (oldest_grant[entry]) begin
         oldest_key |= pending_key_q[entry];
         oldest_vmid |= pending_vmid_q[entry];
@@ -306,7 +327,7 @@ module dkt_wsched
       if (oldest_found && free_found) begin
         start_entry_d = oldest_index;
         start_d = '{
-            walker: free_index,
+            walker: WALKER_W'(free_index),
             vpn: oldest_key.vpn,
             vmid_idx: oldest_vmid,
             ctx_idx: oldest_key.ctx_idx
@@ -331,65 +352,86 @@ module dkt_wsched
   assign start_o = start_q;
 
   // input protocol
-  for (genvar lane = 0; lane < MISS_LANES; lane++) begin : g_lane_check
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
     `DKT_ASSUME(
         LaneStable,
         miss_valid_i[lane] && !miss_ready_o[lane] |=> miss_valid_i[lane] && $stable(miss_i[lane]))
     `DKT_ASSERT(AttachOnlyAttachable,
-                lane_to_walker[lane] |-> walker_attachable[lane_owner[lane].index[WALKER_W-1:0]])
+                lane_to_walker[lane] |-> walker_attachable[lane_owner[lane].index[WALKER_BITS-1:0]])
     `DKT_ASSERT(NoAttachOnDone,
                 lane_to_walker[lane] && done_fire |-> lane_owner[lane] != done_owner)
 
-    for (genvar other = lane + 1; other < MISS_LANES; other++) begin : g_pair
+    for (genvar other = lane + 1; other < LANES; other++) begin : g_pair
       `DKT_ASSUME(LaneSlotsDistinct, (lane_slot[lane] & lane_slot[other]) == '0)
     end
   end
 
-  `DKT_ASSUME(DoneFromBusy, done_valid_i |-> walker_busy_q[done_i.walker])
+  `DKT_ASSUME(DoneFromBusy, done_valid_i |-> walker_busy_q[done_i.walker[WALKER_BITS-1:0]])
   `DKT_ASSUME(DoneStable, done_valid_i && !done_ready_o |=> done_valid_i && $stable(done_i))
   `DKT_ASSUME(FreeWalkerIdle, (walker_free_i & walker_busy_q) == '0)
 
   // every attached slot sits in exactly one record
   `DKT_ASSUME(AttachUnownedSlot, (attach_any & owned_q) == '0)
 
-  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_check
+  // ownership checks, also read by name in the proof
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     logic live;
 
-    assign live = owner_q[slot].pending ? pending_valid_q[owner_q[slot].index[PENDING_W-1:0]]
-                                        : walker_busy_q[owner_q[slot].index[WALKER_W-1:0]];
-
-    `DKT_ASSERT(OwnerIsLive, owned_q[slot] |-> live)
+    assign live = owner_q[slot].pending ? pending_valid_q[owner_q[slot].index[PENDING_BITS-1:0]]
+                                        : walker_busy_q[owner_q[slot].index[WALKER_BITS-1:0]];
+    assign owner_live[slot] = !owned_q[slot] || live;
   end
 
-  for (genvar entry = 0; entry < PENDING_DEPTH; entry++) begin : g_entry_check
-    logic [NUM_SLOTS-1:0] holds;
+  for (genvar entry = 0; entry < PENDING_ENTRIES; entry++) begin : g_entry_check
+    logic [SLOTS-1:0] holds;
+    logic [PENDING_ENTRIES-1:0] same_key;
 
-    for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_hold
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_hold
       assign holds[slot] = owned_q[slot] && owner_q[slot].pending
                         && owner_q[slot].index == RECORD_W'(entry);
     end
 
-    `DKT_ASSERT(PendingHoldsSlot, pending_valid_q[entry] |-> holds != '0)
+    for (genvar other = 0; other < PENDING_ENTRIES; other++) begin : g_other
+      if (other > entry) begin : g_higher
+        assign same_key[other] = pending_valid_q[other]
+                              && pending_key_q[other] == pending_key_q[entry];
+      end else begin : g_lower
+        assign same_key[other] = 1'b0;
+      end
+    end
+
+    assign pending_holds[entry]  = !pending_valid_q[entry] || holds != '0;
+    assign pending_unique[entry] = !pending_valid_q[entry] || same_key == '0;
   end
 
-  for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_walker_check
-    logic [NUM_SLOTS-1:0] holds;
+  for (genvar walker = 0; walker < WALKERS; walker++) begin : g_walker_check
+    logic [SLOTS-1:0] holds;
 
-    for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_hold
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_hold
       assign holds[slot] = owned_q[slot] && !owner_q[slot].pending
                         && owner_q[slot].index == RECORD_W'(walker);
     end
 
-    `DKT_ASSERT(WalkerHoldsSlot, walker_busy_q[walker] |-> holds != '0)
+    assign walker_holds[walker] = !walker_busy_q[walker] || holds != '0;
+    assign walker_referenced[walker] = holds != '0;
   end
 
-  // start and broadcast
   assign start_key_held = pending_key_q[start_entry_q].ctx_idx == start_o.ctx_idx
                         && pending_key_q[start_entry_q].vpn == start_o.vpn;
+  assign start_walker = start_o.walker[WALKER_BITS-1:0];
+  assign start_on_free = !start_valid_o
+                      || (walker_free_i[start_walker] && !walker_busy_q[start_walker]);
+  assign start_from_pending = !start_valid_o || (pending_valid_q[start_entry_q] && start_key_held);
 
-  `DKT_ASSERT(StartOnFreeWalker,
-              start_valid_o |-> walker_free_i[start_o.walker] && !walker_busy_q[start_o.walker])
-  `DKT_ASSERT(StartFromPending, start_valid_o |-> pending_valid_q[start_entry_q] && start_key_held)
+  `DKT_ASSERT(OwnerIsLive, owner_live == '1)
+  `DKT_ASSERT(PendingHoldsSlot, pending_holds == '1)
+  `DKT_ASSERT(WalkerHoldsSlot, walker_holds == '1)
+  `DKT_ASSERT(FreedUnreferenced, (walker_referenced & ~walker_busy_q) == '0)
+  `DKT_ASSERT(PendingKeyUnique, pending_unique == '1)
+  `DKT_ASSERT(StartOnFreeWalker, start_on_free)
+  `DKT_ASSERT(StartFromPending, start_from_pending)
+
+  // start and broadcast
   `DKT_ASSERT(StartStable, start_valid_o && !start_ready_i |=> start_valid_o && $stable(start_o))
   `DKT_ASSERT(BroadcastHasSlots, bcast_o.valid |-> bcast_o.slots != '0)
   `DKT_ASSERT(BroadcastOnlyOnDone, !bcast_o.valid |-> bcast_o.slots == '0)

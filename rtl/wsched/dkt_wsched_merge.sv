@@ -3,76 +3,83 @@
 module dkt_wsched_merge
   import dkt_pkg::*;
   import dkt_wsched_pkg::*;
-(
+#(
+  parameter  int WALKERS         = NUM_WALKERS,
+  parameter  int PENDING_ENTRIES = PENDING_DEPTH,
+  parameter  int LANES           = MISS_LANES,
+  localparam int WALKER_BITS     = $clog2(WALKERS),
+  localparam int PENDING_BITS    = $clog2(PENDING_ENTRIES),
+  localparam int LANE_BITS       = $clog2(LANES)
+) (
   input logic clk_i,
   input logic rst_ni,
   input logic active_i,
 
   // lanes
-  input  logic      [MISS_LANES-1:0] miss_valid_i,
-  output logic      [MISS_LANES-1:0] miss_ready_o,
-  input  miss_req_t [MISS_LANES-1:0] miss_i,
+  input  logic      [LANES-1:0] miss_valid_i,
+  output logic      [LANES-1:0] miss_ready_o,
+  input  miss_req_t [LANES-1:0] miss_i,
 
   // records
-  input logic      [  NUM_WALKERS-1:0] walker_attachable_i,
-  input miss_key_t [  NUM_WALKERS-1:0] walker_key_i,
-  input logic      [PENDING_DEPTH-1:0] pending_valid_i,
-  input miss_key_t [PENDING_DEPTH-1:0] pending_key_i,
+  input logic      [        WALKERS-1:0] walker_attachable_i,
+  input miss_key_t [        WALKERS-1:0] walker_key_i,
+  input logic      [PENDING_ENTRIES-1:0] pending_valid_i,
+  input miss_key_t [PENDING_ENTRIES-1:0] pending_key_i,
 
   // placement of every accepted lane
-  output slot_owner_t [MISS_LANES-1:0]                    owner_o,
-  output logic        [MISS_LANES-1:0][PENDING_DEPTH-1:0] alloc_o
+  output slot_owner_t [LANES-1:0]                      owner_o,
+  output logic        [LANES-1:0][PENDING_ENTRIES-1:0] alloc_o
 );
 
-  miss_key_t [MISS_LANES-1:0] lane_key;
-  logic [MISS_LANES-1:0] walker_found;
-  logic [MISS_LANES-1:0][WALKER_W-1:0] walker_index;
-  logic [MISS_LANES-1:0] pending_found;
-  logic [MISS_LANES-1:0][PENDING_W-1:0] pending_index;
-  logic [MISS_LANES-1:0] peer_found;
-  logic [MISS_LANES-1:0][LANE_W-1:0] peer_index;
-  logic [MISS_LANES-1:0] record_hit;
-  logic [MISS_LANES-1:0] leader;
-  logic [MISS_LANES-1:0][LANE_W-1:0] place;
-  logic [MISS_LANES-1:0] leader_ok;
-  logic [MISS_LANES-1:0] follower_ok;
-  logic [MISS_LANES-1:0][PENDING_W-1:0] alloc_index;
-  logic [MISS_LANES-1:0][PENDING_DEPTH-1:0] alloc_grant;
-  logic [MISS_LANES-1:0][PENDING_DEPTH-1:0] free_grant;
-  logic [MISS_LANES-1:0][PENDING_W-1:0] free_index;
-  logic [MISS_LANES-1:0] free_found;
-  logic [MISS_LANES-1:0][LANE_W-1:0] position;
-  logic [MISS_LANES-1:0] refused;
-  logic [MISS_LANES-1:0] refused_in_order;
-  logic [LANE_W-1:0] refused_index;
+  miss_key_t [LANES-1:0] lane_key;
+  logic [LANES-1:0] walker_found;
+  logic [LANES-1:0][WALKER_BITS-1:0] walker_index;
+  logic [LANES-1:0] pending_found;
+  logic [LANES-1:0][PENDING_BITS-1:0] pending_index;
+  logic [LANES-1:0] peer_found;
+  logic [LANES-1:0][LANE_BITS-1:0] peer_index;
+  logic [LANES-1:0] record_hit;
+  logic [LANES-1:0] leader;
+  logic [LANES-1:0][LANE_BITS-1:0] place;
+  logic [LANES-1:0] leader_ok;
+  logic [LANES-1:0] follower_ok;
+  logic [LANES-1:0][PENDING_BITS-1:0] alloc_index;
+  logic [LANES-1:0][PENDING_ENTRIES-1:0] alloc_grant;
+  logic [LANES-1:0][PENDING_ENTRIES-1:0] free_grant;
+  logic [LANES-1:0][PENDING_BITS-1:0] free_index;
+  logic [LANES-1:0] free_found;
+  logic [LANES-1:0][LANE_BITS-1:0] position;
+  logic [LANES-1:0] refused;
+  logic [LANES-1:0] refused_in_order;
+  logic [LANE_BITS-1:0] refused_index;
   logic refused_found;
-  logic [LANE_W-1:0] first_lane_d;
-  logic [LANE_W-1:0] first_lane_q;
+  logic [LANE_BITS-1:0] first_lane_d;
+  logic [LANE_BITS-1:0] first_lane_q;
 
   // the rotating order wraps lane numbers
-  if ((MISS_LANES & (MISS_LANES - 1)) != 0) begin : g_lanes_check
-    $error("dkt_wsched_merge needs a power-of-two MISS_LANES");
+  if ((LANES & (LANES - 1)) != 0) begin : g_lanes_check
+    $error("dkt_wsched_merge needs a power-of-two LANES");
   end
 
   // key compare against walkers, pending entries and lower lanes
-  for (genvar lane = 0; lane < MISS_LANES; lane++) begin : g_lane
-    logic [NUM_WALKERS-1:0] walker_match;
-    logic [PENDING_DEPTH-1:0] pending_match;
-    logic [MISS_LANES-1:0] peer_match;
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [WALKERS-1:0] walker_match;
+    logic [PENDING_ENTRIES-1:0] pending_match;
+    logic [LANES-1:0] peer_match;
 
     assign lane_key[lane] = '{ctx_idx: miss_i[lane].ctx_idx, vpn: miss_i[lane].vpn};
 
-    for (genvar walker = 0; walker < NUM_WALKERS; walker++) begin : g_walker
+    for (genvar walker = 0; walker < WALKERS; walker++) begin : g_walker
       assign walker_match[walker] = walker_attachable_i[walker]
                                   && walker_key_i[walker] == lane_key[lane];
     end
 
-    for (genvar entry = 0; entry < PENDING_DEPTH; entry++) begin : g_entry
+    for (genvar entry = 0; entry < PENDING_ENTRIES; entry++) begin : g_entry
       assign pending_match[entry] = pending_valid_i[entry]
                                   && pending_key_i[entry] == lane_key[lane];
     end
 
-    for (genvar peer = 0; peer < MISS_LANES; peer++) begin : g_peer
+    for (genvar peer = 0; peer < LANES; peer++) begin : g_peer
       if (peer < lane) begin : g_lower
         assign peer_match[peer] = miss_valid_i[peer] && lane_key[peer] == lane_key[lane];
       end else begin : g_upper
@@ -83,7 +90,7 @@ module dkt_wsched_merge
     // only the index of each first match is used
     /* verilator lint_off PINCONNECTEMPTY */
     dkt_find_first #(
-      .WIDTH(NUM_WALKERS)
+      .WIDTH(WALKERS)
     ) u_walker_first (
       .req_i  (walker_match),
       .grant_o(),
@@ -92,7 +99,7 @@ module dkt_wsched_merge
     );
 
     dkt_find_first #(
-      .WIDTH(PENDING_DEPTH)
+      .WIDTH(PENDING_ENTRIES)
     ) u_pending_first (
       .req_i  (pending_match),
       .grant_o(),
@@ -102,7 +109,7 @@ module dkt_wsched_merge
 
     // a lower lane with the same key leads, the lowest one creates the entry
     dkt_find_first #(
-      .WIDTH(MISS_LANES)
+      .WIDTH(LANES)
     ) u_peer_first (
       .req_i  (peer_match),
       .grant_o(),
@@ -116,9 +123,9 @@ module dkt_wsched_merge
   end
 
   // free entries in index order, one per possible leader
-  for (genvar order = 0; order < MISS_LANES; order++) begin : g_free
-    logic [PENDING_DEPTH-1:0] remaining;
-    logic [PENDING_DEPTH-1:0] grant;
+  for (genvar order = 0; order < LANES; order++) begin : g_free
+    logic [PENDING_ENTRIES-1:0] remaining;
+    logic [PENDING_ENTRIES-1:0] grant;
 
     if (order == 0) begin : g_first
       assign remaining = ~pending_valid_i;
@@ -129,7 +136,7 @@ module dkt_wsched_merge
     assign free_grant[order] = grant;
 
     dkt_find_first #(
-      .WIDTH(PENDING_DEPTH)
+      .WIDTH(PENDING_ENTRIES)
     ) u_free_first (
       .req_i  (remaining),
       .grant_o(grant),
@@ -141,35 +148,35 @@ module dkt_wsched_merge
   // lanes are served in a rotating order, and the n-th valid lane in that
   // order may take the n-th free entry. Counting valid lanes rather than
   // leaders keeps the key compare out of the entry select.
-  for (genvar lane = 0; lane < MISS_LANES; lane++) begin : g_position
-    assign position[lane] = LANE_W'(lane) - first_lane_q;
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_position
+    assign position[lane] = LANE_BITS'(lane) - first_lane_q;
   end
 
   always_comb begin
-    for (int lane = 0; lane < MISS_LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       place[lane] = '0;
-      for (int peer = 0; peer < MISS_LANES; peer++) begin
+      for (int peer = 0; peer < LANES; peer++) begin
         if (peer != lane && position[peer] < position[lane]) begin
-          place[lane] = place[lane] + LANE_W'(miss_valid_i[peer]);
+          place[lane] = place[lane] + LANE_BITS'(miss_valid_i[peer]);
         end
       end
     end
   end
 
   // the first leader refused an entry goes first in the next cycle, so a
-  // waiting miss is passed by at most MISS_LANES-1 others
+  // waiting miss is passed by at most LANES-1 others
   assign refused = leader & ~leader_ok;
 
   always_comb begin
     refused_in_order = '0;
-    for (int lane = 0; lane < MISS_LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       refused_in_order[position[lane]] = refused[lane];
     end
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
   dkt_find_first #(
-    .WIDTH(MISS_LANES)
+    .WIDTH(LANES)
   ) u_refused_first (
     .req_i  (refused_in_order),
     .grant_o(),
@@ -188,7 +195,7 @@ module dkt_wsched_merge
     end
   end
 
-  for (genvar lane = 0; lane < MISS_LANES; lane++) begin : g_place
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_place
     assign leader_ok[lane] = free_found[place[lane]];
     assign alloc_index[lane] = free_index[place[lane]];
     assign alloc_grant[lane] = free_grant[place[lane]];
@@ -217,7 +224,7 @@ module dkt_wsched_merge
   end
 
   // invariants
-  for (genvar lane = 0; lane < MISS_LANES; lane++) begin : g_check
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     logic follows;
 
     assign follows = miss_ready_o[lane] && peer_found[lane] && !record_hit[lane];
@@ -227,7 +234,7 @@ module dkt_wsched_merge
     `DKT_ASSERT(AllocIntoFree, (alloc_o[lane] & pending_valid_i) == '0)
     `DKT_ASSERT_ONEHOT0(AllocOneHot, alloc_o[lane])
 
-    for (genvar other = lane + 1; other < MISS_LANES; other++) begin : g_pair
+    for (genvar other = lane + 1; other < LANES; other++) begin : g_pair
       `DKT_ASSERT(AllocDistinct, (alloc_o[lane] & alloc_o[other]) == '0)
     end
   end

@@ -3,7 +3,6 @@ package dkt_wsched_pkg;
   import dkt_pkg::*;
 
   localparam int unsigned PENDING_W = $clog2(PENDING_DEPTH);
-  localparam int unsigned LANE_W = $clog2(MISS_LANES);
   localparam int unsigned RECORD_W = WALKER_W > PENDING_W ? WALKER_W : PENDING_W;
 
   // merge key, one walk per key
