@@ -412,42 +412,48 @@ module dkt_walk
     .WIDTH (NUM_WALKERS),
     .DATA_W($bits(vswc_req_t))
   ) u_vswc_issue (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .req_i  (want_vswc_q),
-    .data_i (vswc_req),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .req_i(want_vswc_q),
+    .data_i(vswc_req),
     .taken_o(vswc_taken),
     .valid_o(vswc_req_valid_o),
     .ready_i(vswc_req_ready_i),
-    .data_o (vswc_req_o)
+    .data_o(vswc_req_o),
+    .answer_valid_i(vswc_resp_valid_i),
+    .answer_index_i(vswc_resp_i.walker)
   );
 
   dkt_walk_issue #(
     .WIDTH (NUM_WALKERS),
     .DATA_W($bits(gtlb_req_t))
   ) u_gtlb_issue (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .req_i  (want_gtlb_q),
-    .data_i (gtlb_req),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .req_i(want_gtlb_q),
+    .data_i(gtlb_req),
     .taken_o(gtlb_taken),
     .valid_o(gtlb_req_valid_o),
     .ready_i(gtlb_req_ready_i),
-    .data_o (gtlb_req_o)
+    .data_o(gtlb_req_o),
+    .answer_valid_i(gtlb_resp_valid_i),
+    .answer_index_i(gtlb_resp_i.walker)
   );
 
   dkt_walk_issue #(
     .WIDTH (NUM_WALKERS),
     .DATA_W($bits(axi_ar_t))
   ) u_read_issue (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .req_i  (want_read_q & ~poisoned_q),
-    .data_i (ar_req),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .req_i(want_read_q & ~poisoned_q),
+    .data_i(ar_req),
     .taken_o(read_taken),
     .valid_o(ar_valid_o),
     .ready_i(ar_ready_i),
-    .data_o (ar_o)
+    .data_o(ar_o),
+    .answer_valid_i(r_fire),
+    .answer_index_i(r_i.id)
   );
 
   // fill log and commit

@@ -14,7 +14,10 @@ module dkt_walk_issue #(
 
   output logic              valid_o,
   input  logic              ready_i,
-  output logic [DATA_W-1:0] data_o
+  output logic [DATA_W-1:0] data_o,
+
+  input logic               answer_valid_i,
+  input logic [INDEX_W-1:0] answer_index_i
 );
 
   logic [WIDTH-1:0] grant;
@@ -23,6 +26,15 @@ module dkt_walk_issue #(
   logic load;
   logic valid_q;
   logic [DATA_W-1:0] data_q;
+  logic [INDEX_W-1:0] index_q;
+  logic [WIDTH-1:0] held;
+  logic [WIDTH-1:0] open_d;
+  logic [WIDTH-1:0] open_q;
+  logic [WIDTH-1:0] answered;
+  logic sent;
+  logic sent_once;
+  logic taken_once;
+  logic answer_open;
 
   // the output register refills in the cycle it is accepted
   assign load = found && (!valid_q || ready_i);
@@ -49,14 +61,36 @@ module dkt_walk_issue #(
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      data_q <= data_i[index];
+      data_q  <= data_i[index];
+      index_q <= index;
     end
   end
 
   assign taken_o = load ? grant : '0;
   assign valid_o = valid_q;
-  assign data_o  = data_q;
+  assign data_o = data_q;
 
+  // requests sent and not yet answered, one per requester
+  assign sent = valid_q && ready_i;
+  assign held = valid_q ? WIDTH'(1) << index_q : '0;
+  assign answered = answer_valid_i ? WIDTH'(1) << answer_index_i : '0;
+  assign open_d = (open_q & ~answered) | (sent ? held : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      open_q <= open_d;
+    end
+  end
+
+  assign sent_once   = !sent || !open_q[index_q];
+  assign taken_once  = (taken_o & (open_q | held)) == '0;
+  assign answer_open = (answered & ~open_q) == '0;
+
+  `DKT_ASSERT(OneOpenPerRequester, sent_once)
+  `DKT_ASSERT(TakenOnlyWhenClosed, taken_once)
+  `DKT_ASSUME(AnswerOnlyOpen, answer_open)
   `DKT_ASSERT(HeldUntilTaken, valid_o && !ready_i |=> valid_o && $stable(data_o))
   `DKT_ASSERT_ONEHOT0(OneTaken, taken_o)
   `DKT_ASSERT(TakenWasRequested, (taken_o & ~req_i) == '0)
