@@ -3,17 +3,18 @@
 module dkt_ctx_epochs
   import dkt_pkg::*;
 #(
-  parameter  int ENTRIES = 64,
-  localparam int IDX_W   = $clog2(ENTRIES)
+  parameter  int ENTRIES    = VMID_ENTRIES,
+  parameter  int EPOCH_BITS = EPOCH_W,
+  localparam int IDX_W      = $clog2(ENTRIES)
 ) (
   input logic clk_i,
   input logic rst_ni,
 
   // fill note carrying an epoch value
-  input  logic               note_valid_i,
-  input  logic [  IDX_W-1:0] note_idx_i,
-  input  logic [EPOCH_W-1:0] note_epoch_i,
-  output logic               note_current_o,
+  input  logic                  note_valid_i,
+  input  logic [     IDX_W-1:0] note_idx_i,
+  input  logic [EPOCH_BITS-1:0] note_epoch_i,
+  output logic                  note_current_o,
 
   // advance request of the second fence stage
   input  logic [ENTRIES-1:0] cand_i,
@@ -27,12 +28,12 @@ module dkt_ctx_epochs
   input  logic sweep_done_i,
   output logic half_o,
 
-  output logic [ENTRIES-1:0][EPOCH_W-1:0] epoch_o
+  output logic [ENTRIES-1:0][EPOCH_BITS-1:0] epoch_o
 );
 
-  logic [ENTRIES-1:0][EPOCH_W-1:0] epoch_q;
-  logic [ENTRIES-1:0][EPOCH_W-1:0] floor_q;
-  logic [ENTRIES-1:0][EPOCH_W-1:0] snapshot_q;
+  logic [ENTRIES-1:0][EPOCH_BITS-1:0] epoch_q;
+  logic [ENTRIES-1:0][EPOCH_BITS-1:0] floor_q;
+  logic [ENTRIES-1:0][EPOCH_BITS-1:0] snapshot_q;
   logic [ENTRIES-1:0] used_d;
   logic [ENTRIES-1:0] used_q;
   logic [ENTRIES-1:0] advanced_q;
@@ -43,12 +44,13 @@ module dkt_ctx_epochs
   logic [ENTRIES-1:0] floor_block;
   logic [ENTRIES-1:0] half_used;
   logic [ENTRIES-1:0] on_floor;
+  logic [ENTRIES-1:0] snapshot_in_window;
 
   // fill note
   assign note_current_o = note_valid_i && epoch_q[note_idx_i] == note_epoch_i;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
-    logic [EPOCH_W-1:0] window;
+    logic [EPOCH_BITS-1:0] window;
 
     assign note_hit[entry] = note_current_o && note_idx_i == IDX_W'(entry);
 
@@ -56,15 +58,16 @@ module dkt_ctx_epochs
     // into the array, so it must count as a use of that value.
     assign used_now[entry] = used_q[entry] || note_hit[entry];
     assign must_advance[entry] = cand_i[entry] && used_now[entry];
-    assign at_floor[entry] = epoch_q[entry] + EPOCH_W'(1) == floor_q[entry];
+    assign at_floor[entry] = epoch_q[entry] + EPOCH_BITS'(1) == floor_q[entry];
     assign floor_block[entry] = must_advance[entry] && at_floor[entry];
     assign advance_o[entry] = must_advance[entry] && apply_i;
     assign advance_ok_o[entry] = !(used_q[entry] && at_floor[entry]);
     assign used_d[entry] = used_now[entry] && !advance_o[entry];
 
     assign window = epoch_q[entry] - floor_q[entry];
-    assign half_used[entry] = window[EPOCH_W-1];
+    assign half_used[entry] = window[EPOCH_BITS-1];
     assign on_floor[entry] = epoch_q[entry] == floor_q[entry];
+    assign snapshot_in_window[entry] = snapshot_q[entry] - floor_q[entry] <= window;
   end
 
   dkt_any_match #(
@@ -92,7 +95,7 @@ module dkt_ctx_epochs
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (advance_o[entry]) begin
-          epoch_q[entry] <= epoch_q[entry] + EPOCH_W'(1);
+          epoch_q[entry] <= epoch_q[entry] + EPOCH_BITS'(1);
         end
       end
 
@@ -113,6 +116,7 @@ module dkt_ctx_epochs
 
   `DKT_ASSERT(NoAdvanceOntoFloor, (advanced_q & on_floor) == '0)
   `DKT_ASSERT(ApplyOnlyUnblocked, !(apply_i && block_o))
+  `DKT_ASSERT(SnapshotInWindow, snapshot_in_window == '1)
   `DKT_ASSERT_KNOWN(NoteValidKnown, note_valid_i)
   `DKT_ASSERT_KNOWN(CandKnown, cand_i)
 
