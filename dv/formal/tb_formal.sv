@@ -88,6 +88,8 @@ module tb_formal;
     );
   end
 
+  tb_formal_units u_units ();
+
   // random stimulus, requests mostly held, with reset and flush now and then
   initial begin
     rst_n       = 1'b0;
