@@ -690,8 +690,146 @@ takes about 30 seconds with JOBS=2, most of it the Verilator build.
 
 A planted fault in a copy of each module was caught by its proof: the FIFO
 read pointer wrapping to one, the age matrix ordering simultaneous
-allocations the other way round. The proofs say nothing about the units
-that use the library, which are covered by simulation only.
+allocations the other way round. These proofs say nothing about the units
+that use the library.
+
+Unit proofs
+~~~~~~~~~~~
+
+The walk scheduler, the request issue of the walkers and the epoch registers
+are proved in the same way, through wrappers that build a legal environment
+from free inputs instead of assuming one. Reset in the first cycle is again
+the only assumption. dkt_wsched and dkt_wsched_merge take ``WALKERS``,
+``PENDING_ENTRIES``, ``LANES`` and ``SLOTS``, and dkt_ctx_epochs takes
+``ENTRIES`` and ``EPOCH_BITS``, each defaulting to the package size, so the
+proofs run small and the block is unchanged. A property that a unit can state
+on its own is computed into a named signal of the unit (``owner_live``,
+``sent_once``, ``snapshot_in_window`` and the like). The unit asserts it with
+its own macros, so it runs in every unit and top-level test, and the wrapper
+asserts the same signal by hierarchical reference. A property that needs a
+reference is kept in the wrapper. Renaming one of these signals breaks the
+proof, which then fails to elaborate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 14 12 16
+
+   * - Property
+     - Module
+     - Sizes
+     - Mode
+     - Result
+   * - An owned miss slot belongs to a valid pending entry or a busy walker,
+       every valid entry and busy walker holds a slot, and no slot refers to
+       a walker that is not busy (OwnerIsLive, PendingHoldsSlot,
+       WalkerHoldsSlot, FreedUnreferenced)
+     - dkt_wsched
+     - see below
+     - prove, unbounded
+     - pass
+   * - No two valid pending entries hold one key, and a start names a walker
+       that is free and not busy and a valid entry that holds the start's
+       key (PendingKeyUnique, StartOnFreeWalker, StartFromPending)
+     - dkt_wsched
+     - see below
+     - prove, unbounded
+     - pass
+   * - The owned slots equal a reference set that adds a slot when its miss
+       is accepted and removes it when a result broadcast names it, the
+       broadcast names owned slots only, and the record that owns a slot
+       holds that slot's own key (OwnedExact, ReleaseOwned, OwnerKeyMatches)
+     - dkt_wsched, wrapper
+     - see below
+     - prove, unbounded
+     - pass
+   * - A request is sent only while no earlier request of its requester is
+       open, and a requester is taken only while none of its requests is
+       held or open (OneOpenPerRequester, TakenOnlyWhenClosed)
+     - dkt_walk_issue
+     - WIDTH 4, 5 and 16
+     - prove, unbounded
+     - pass
+   * - No AR is sent on an ID that has a read open, counted from the IDs
+       sent and answered at the port. A walker is taken only when it wants a
+       read, is not poisoned and waits for none, and every R beat finds its
+       walker waiting (OneReadPerId, TakenWanted, AnswerAwaited)
+     - dkt_walk_issue, wrapper
+     - WIDTH 4, 5 and 16
+     - prove, unbounded
+     - pass
+   * - An epoch never advances onto its floor, and the sweep snapshot lies
+       in the window from the floor to the current epoch
+       (NoAdvanceOntoFloor, SnapshotInWindow)
+     - dkt_ctx_epochs
+     - ENTRIES 2 and EPOCH_BITS 3, ENTRIES 3 and EPOCH_BITS 4
+     - prove, unbounded
+     - pass
+   * - An epoch never advances onto the value of a live SRAM entry, a live
+       entry's epoch lies in the window from the floor to the current epoch,
+       and a live entry that holds the current epoch has the used bit set
+       (NoAdvanceOntoLive, LiveWithinWindow, CurrentLiveIsUsed)
+     - dkt_ctx_epochs, wrapper
+     - ENTRIES 2 and EPOCH_BITS 3, ENTRIES 3 and EPOCH_BITS 4
+     - prove, unbounded
+     - pass
+
+dkt_wsched is proved at three sizes: two walkers, two pending entries, two
+lanes and four slots, the same with four lanes, and three walkers, three
+pending entries, two lanes and four slots. dkt_walk_issue at WIDTH 16 is the
+size of the block. ``dv/formal/dkt_unit_cover.sby`` checks in cover mode, to
+a depth of 24 cycles, that each wrapper reaches the cases that make its
+proof worth having: a result that frees two slots, a miss attached in the
+cycle its entry moves to a walker or its walker's result is accepted, every
+entry and walker busy, three reads open at once, a send, a take and an
+answer in one cycle, a request withdrawn by poison beside a send, a walker
+poisoned in the cycle it is taken, a full window with a live current entry,
+an epoch wrapping past zero with a live entry, and a floor raised under a
+live entry.
+
+Each wrapper builds its environment as follows.
+
+* dkt_wsched. A lane holds its miss until it is accepted and offers a slot
+  only when no other lane offers it and the unit does not own it. Misses
+  carry one page bit and one context bit, so four keys meet often. A walker
+  is busy from its start until some time after its result, gives a result
+  only while busy and not yet answered, and refuses attachments at random
+  while busy, as a poisoned walker does. The result payload is zero.
+* dkt_walk_issue. The read flags of each walker (``want_read``,
+  ``wait_read`` and the poison) are rebuilt in the wrapper with the
+  equations of dkt_walk, and the step pipeline is replaced by a free input
+  that asks for a read only while the walker has none wanted or waiting,
+  which dkt_walk checks in simulation with OneStepAtATime. The memory
+  answers any open read after any delay and in any order. In dkt_walk the
+  same unit checks also run on the VS walk cache and G-TLB request ports,
+  with the cache response as the answer.
+* dkt_ctx_epochs. One SRAM entry of one watched register stands for every
+  entry of every register, because the register is chosen freely while no
+  entry is watched and no sweep runs. The entry is written by a fill whose
+  note is current, can be overwritten or evicted at any time, and is
+  removed by a sweep that finds its epoch stale when it visits the entry's
+  set. Sweeps run one at a time, and a sweep ends only after visiting the
+  entry at least once. A fence applies only while ``block_o`` is low. The
+  arrays drop a fill whose epoch moved before its write, so the entry is
+  taken as live from its note on.
+
+The proofs leave out the rest of each unit's surroundings: in dkt_wsched the
+result payload, the pinning references and the bound on how often the
+rotating lane order lets a waiting miss be passed, in dkt_walk everything
+but the read flags, and around dkt_ctx_epochs the tables, rebinding, scrub
+urgency, the real scrubber and the arrays' own epoch checks. They hold at the
+sizes above only. tb_formal_units runs the three wrappers beside tb_formal at
+larger sizes (four walkers, four pending entries, four lanes and 16 slots,
+WIDTH 16, four epoch registers of three bits) on random stimulus of its own,
+with reset about once in 2,000 cycles, for the same cycles and seeds.
+
+Planted faults in copies of the units were caught: mutant rows M02 and M31
+of the mutant table fail OwnerIsLive and OwnedExact, an issue register that
+sends its request again after the handshake fails OneOpenPerRequester and
+AnswerAwaited, floors loaded from the current epoch instead of the snapshot
+fail SnapshotInWindow and LiveWithinWindow, and a used bit that notes
+never set fails CurrentLiveIsUsed. The whole of
+``make formal`` takes about four and a half minutes with JOBS=2, most of it
+the three dkt_wsched sizes and the larger dkt_ctx_epochs size.
 
 Coverage
 --------
