@@ -88,6 +88,11 @@ module tb_formal;
     );
   end
 
+  tb_formal_sdn u_sdn (
+    .clk_i (clk),
+    .rst_ni(rst_n)
+  );
+
   // random stimulus, requests mostly held, with reset and flush now and then
   initial begin
     rst_n       = 1'b0;

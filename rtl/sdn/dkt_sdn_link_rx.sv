@@ -4,7 +4,8 @@ module dkt_sdn_link_rx
   import dkt_pkg::*;
 #(
   parameter sdn_msg_e REQ_MSG = SDN_MSG_APPLY,
-  parameter sdn_msg_e RSP_MSG = SDN_MSG_DONE
+  parameter sdn_msg_e RSP_MSG = SDN_MSG_DONE,
+  parameter int unsigned CREDITS = SDN_CREDITS
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -27,7 +28,8 @@ module dkt_sdn_link_rx
 
   logic req_push;
   logic req_push_ready;
-  logic [$clog2(SDN_CREDITS+1)-1:0] req_count;
+  logic req_consumed;
+  logic [$clog2(CREDITS+1)-1:0] req_count;
   logic [SDN_CLASSES-1:0] credit_q;
   logic [SDN_CLASSES-1:0] credit_d;
 
@@ -37,7 +39,7 @@ module dkt_sdn_link_rx
 
   dkt_fifo #(
     .WIDTH($bits(sdn_flit_t)),
-    .DEPTH(SDN_CREDITS)
+    .DEPTH(CREDITS)
   ) u_req (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -52,9 +54,11 @@ module dkt_sdn_link_rx
   );
 
   // credit pulses, registered so that they stay low in reset
+  assign req_consumed = req_pop_i && req_valid_o;
+
   always_comb begin
     credit_d = '0;
-    credit_d[SDN_CLASS_REQUEST] = req_pop_i && req_valid_o;
+    credit_d[SDN_CLASS_REQUEST] = req_consumed;
     credit_d[SDN_CLASS_RESPONSE] = rsp_valid_o;
   end
 
@@ -73,6 +77,10 @@ module dkt_sdn_link_rx
 
   `DKT_ASSERT(ReqBufferNoOverflow, !req_push || req_push_ready)
   `DKT_ASSERT(ReqPopHasEntry, !req_pop_i || req_valid_o)
+  `DKT_ASSERT(ReqCreditPerPop, !$past(rst_ni) || rx_credit_o[SDN_CLASS_REQUEST] == $past
+              (req_consumed))
+  `DKT_ASSERT(RspCreditPerArrival, !$past(rst_ni) || rx_credit_o[SDN_CLASS_RESPONSE] == $past
+              (rsp_valid_o))
   `DKT_ASSERT(ExpectedRequest, !req_push || rx_flit_i.msg == REQ_MSG)
   `DKT_ASSERT(ExpectedResponse, !rsp_valid_o || rx_flit_i.msg inside {RSP_MSG, SDN_MSG_HOLD})
   `DKT_ASSERT(AbsentLinkSilent, enable_i || !rx_valid_i)

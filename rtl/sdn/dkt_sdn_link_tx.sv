@@ -2,7 +2,9 @@
 
 module dkt_sdn_link_tx
   import dkt_pkg::*;
-(
+#(
+  parameter int unsigned CREDITS = SDN_CREDITS
+) (
   input logic clk_i,
   input logic rst_ni,
   input logic enable_i,
@@ -21,7 +23,7 @@ module dkt_sdn_link_tx
   input  logic      [SDN_CLASSES-1:0] tx_credit_i
 );
 
-  localparam int unsigned CREDIT_W = $clog2(SDN_CREDITS + 1);
+  localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
 
   logic [SDN_CLASSES-1:0][CREDIT_W-1:0] credits_q;
   logic [SDN_CLASSES-1:0][CREDIT_W-1:0] credits_d;
@@ -48,7 +50,7 @@ module dkt_sdn_link_tx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credits_q  <= {SDN_CLASSES{CREDIT_W'(SDN_CREDITS)}};
+      credits_q  <= {SDN_CLASSES{CREDIT_W'(CREDITS)}};
       tx_valid_q <= 1'b0;
       tx_flit_q  <= '0;
     end else begin
@@ -64,10 +66,11 @@ module dkt_sdn_link_tx
   assign tx_flit_o  = tx_flit_q;
 
   for (genvar cls = 0; cls < SDN_CLASSES; cls++) begin : g_check
-    `DKT_ASSERT(CreditNoOverflow,
-                !tx_credit_i[cls] || spend[cls] || 32'(credits_q[cls]) < SDN_CREDITS)
+    `DKT_ASSERT(CreditNoOverflow, !tx_credit_i[cls] || spend[cls] || 32'(credits_q[cls]) < CREDITS)
     `DKT_ASSERT(CreditNoUnderflow, !spend[cls] || credits_q[cls] != '0)
+    `DKT_ASSERT(CreditInRange, 32'(credits_q[cls]) <= CREDITS)
   end
+  `DKT_ASSERT(RspNotBehindReq, rsp_ready_o == (enable_i && credits_q[SDN_CLASS_RESPONSE] != '0))
   `DKT_ASSERT(RspClass, !rsp_valid_i || !is_request_class(rsp_flit_i.msg))
   `DKT_ASSERT(ReqClass, !req_valid_i || is_request_class(req_flit_i.msg))
   `DKT_ASSERT(IdleLinkSilent, enable_i || (!tx_valid_o && tx_credit_i == '0))

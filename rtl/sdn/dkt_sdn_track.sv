@@ -12,17 +12,17 @@ module dkt_sdn_track
   input logic [NUM_CHILDREN-1:0] child_present_i,
 
   // apply stage
-  input  logic                   push_i,
-  input  logic [     INST_W-1:0] push_origin_i,
-  input  logic [  SDN_TAG_W-1:0] push_tag_i,
-  input  logic                   push_own_i,
+  input  logic                    push_i,
+  input  logic [      INST_W-1:0] push_origin_i,
+  input  logic [   SDN_TAG_W-1:0] push_tag_i,
+  input  logic                    push_own_i,
   output logic [TRACK_SLOT_W-1:0] push_slot_o,
-  output logic                   full_o,
+  output logic                    full_o,
 
   // local completion
-  input logic                   local_done_i,
+  input logic                    local_done_i,
   input logic [TRACK_SLOT_W-1:0] local_done_slot_i,
-  input logic [   SDN_TAGS-1:0] own_complete_i,
+  input logic [    SDN_TAGS-1:0] own_complete_i,
 
   // acks from the children and dones from the parent
   input logic      [NUM_CHILDREN-1:0] child_ack_i,
@@ -191,11 +191,32 @@ module dkt_sdn_track
   logic unused;
   assign unused = ^{parent_done_flit_i, child_ack_flit_i};
 
+  // pointer order from the oldest live entry: done level, ack, write
+  logic [PTR_W-1:0] live_count;
+  logic [PTR_W-1:0] ack_count;
+  logic [PTR_W-1:0] level_count;
+  assign live_count  = write_q - free_q;
+  assign ack_count   = ack_q - free_q;
+  assign level_count = done_level - free_q;
+
+  `DKT_ASSERT(TableNoOverflow, 32'(live_count) <= DEPTH)
+  `DKT_ASSERT(AckBehindWrite, ack_count <= live_count)
+  `DKT_ASSERT(DoneBehindAck, level_count <= ack_count)
+
   for (genvar child = 0; child < NUM_CHILDREN; child++) begin : g_check
     /* verilator lint_off UNUSEDSIGNAL */
     track_entry_t acked;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [PTR_W-1:0] child_ack_count;
+    logic [PTR_W-1:0] child_done_count;
     assign acked = entry_q[slot_of(child_ack_q[child])];
+    assign child_ack_count = child_ack_q[child] - free_q;
+    assign child_done_count = child_done_q[child] - free_q;
+    `DKT_ASSERT(
+        ChildAckOrder,
+        !child_present_i[child] || (ack_count <= child_ack_count && child_ack_count <= live_count))
+    `DKT_ASSERT(ChildDoneOrder, !child_present_i[child] || child_done_count <= level_count)
+    `DKT_ASSERT(DoneOnlyPresent, child_present_i[child] || !done_valid_o[child])
     `DKT_ASSERT(AckFromPresentChild, !child_ack_i[child] || child_present_i[child])
     `DKT_ASSERT(AckHasApply, !child_ack_i[child] || child_ack_q[child] != write_q)
     `DKT_ASSERT(AckInOrder,
