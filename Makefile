@@ -15,7 +15,7 @@ help:
 	@echo "make elab          Yosys read_slang of rtl/dkt_top.f, no latch, loop, undriven or multiple driver"
 	@echo "make test          build every dv/unit/<unit>/, dv/tb/ and dv/tree/ once and run the lines of its tests file"
 	@echo "                   UNIT=dv/unit/<unit>, UNIT=dv/tb or UNIT=dv/tree selects one directory, TEST=<name or glob> a test"
-	@echo "make formal        SymbiYosys proofs of dv/formal/*.sby on rtl/lib, then the same properties"
+	@echo "make formal        SymbiYosys proofs of dv/formal/*.sby, then the same properties"
 	@echo "                   as concurrent assertions in Verilator on random stimulus"
 	@echo "make coverage      line, branch and cover-point coverage of rtl/ on the runs of dv/coverage/runs"
 	@echo "make model         rumur on dv/rumur/*.m, five minutes each"

@@ -627,8 +627,8 @@ Each proof wraps one module in dv/formal with a reference written beside it
 (a shift-register queue for the FIFO, an oldest-first list of slots for the
 age matrix, plain loops for the reductions) and asserts equality with it
 every cycle. Reset is asserted in the first cycle and is free afterwards, so
-every property also holds across reset in mid-traffic. All proofs run in
-prove mode with abc pdr and close unbounded. The properties are plain
+every property also holds across reset in mid-traffic. The library proofs
+run in prove mode with abc pdr and close unbounded. The properties are plain
 clocked assertions of one expression each, because read_slang takes nothing
 else. An implication is written as ``!a || b``, and a counter or a history
 register in the wrapper stands in for a sequence.
@@ -686,12 +686,175 @@ with reset about once in 1,000 cycles and flush once in 100, so every
 property also runs as a concurrent assertion next to the modules' own. The
 target prints one line per proof and per seed and fails on any result other
 than a pass, including a time-out of five minutes or a missing tool. It
-takes about 30 seconds with JOBS=2, most of it the Verilator build.
+takes about two and a half minutes with JOBS=2, most of it the Verilator
+build and the link proof at four credits.
 
 A planted fault in a copy of each module was caught by its proof: the FIFO
 read pointer wrapping to one, the age matrix ordering simultaneous
-allocations the other way round. The proofs say nothing about the units
-that use the library, which are covered by simulation only.
+allocations the other way round. The library proofs say nothing about the
+units that use the library.
+
+Shootdown link and tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link proof (dkt_sdn_link_formal) connects one dkt_sdn_link_tx to one
+dkt_sdn_link_rx, flits one way and credit pulses the other, through LATENCY
+register stages in each direction. Both ends and the wire share one reset,
+as the instances of a tree do. The sender is offered free response flits
+(DONE or HOLD) and request flits (APPLY), each with two free tag bits, and
+the receive buffer is popped on a free input, so the request consumer can
+stall for ever. The wrapper counts per class the credits that the sender
+holds, the flits sent and not yet consumed and the credit pulses on their
+way back, and keeps a reference queue of the flits in flight in each class.
+
+The tracker proof (dkt_sdn_track_formal) gives dkt_sdn_track only what a
+tree can give: a push while the table is not full, a local completion for a
+live apply of another origin that has not yet completed, an ack from a
+present child for the next apply that the child has not acked, and a done
+from the parent for the next acked apply. Acks and dones carry the origin
+and tag of the apply they name. Own completions, readies and the straps are
+free, and the straps change only in reset. A reference table holds the live
+applies oldest first, with the slot each was given and whether its local
+apply is complete, and counts how many of them have been acked up, done by
+the parent, acked by each child and done to each child. An absent child is
+left out of every condition, so a property that holds with it absent shows
+that it is never waited for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 14 12 16
+
+   * - Property
+     - Module
+     - Sizes
+     - Mode
+     - Result
+   * - A flit is sent only while the sender holds a credit of its class, the
+       sender's counter equals the reference count and never exceeds the
+       credit count, only sent flits are consumed, and credits held, flits
+       outstanding and pulses returning add up to the credit count
+       (SendHasCredit, CounterExact, CreditNoOverflow, ConsumedWasSent,
+       CreditsConserved)
+     - dkt_sdn_link_tx, dkt_sdn_link_rx
+     - CREDITS 2, 3 and 4 with LATENCY 0, 1 and 2
+     - prove, unbounded
+     - pass
+   * - Exactly one credit pulse of the class comes back in the cycle after
+       each consumed flit (CreditOncePerFlit)
+     - dkt_sdn_link_rx
+     - as above
+     - prove, unbounded
+     - pass
+   * - Response ready exactly while a response credit is held, whatever the
+       request side does, and request ready exactly while a request credit
+       is held and no response is offered (RspReadyExact, ReqReadyExact).
+       A response waits at most ``2 * LATENCY + 3 - CREDITS`` cycles, and
+       not at all when the credits cover the round trip (RspWaitBounded). A bound
+       one cycle lower fails at every size, so the bound is exact.
+     - dkt_sdn_link_tx, dkt_sdn_link_rx
+     - as above
+     - prove, unbounded
+     - pass
+   * - The receive buffer never overflows and holds a request exactly when
+       one has arrived and not been popped, and each class delivers its
+       flits in the order sent (BufferRoom, BufferExact, ReqInOrder,
+       RspInOrder). Message, hold and tag bits are compared.
+     - dkt_sdn_link_rx
+     - as above
+     - prove, unbounded
+     - pass
+   * - The table holds exactly the reference's live applies, slot by slot
+       from the oldest, every pointer is the reference count from the
+       oldest, a push gets a slot that no live apply holds, and the table
+       is full exactly when DEPTH applies are live (TableExact,
+       PointersExact, SlotUnused, FullExact)
+     - dkt_sdn_track
+     - DEPTH 2 and 4, two children, every strap setting
+     - prove, k-induction of length 6
+     - pass
+   * - An ack is offered exactly when the oldest unacked apply has completed
+       locally (the own fence's completion for an own apply) and every
+       present child has acked it, never at the root, and names that apply
+       (AckExact, AckInOrder)
+     - dkt_sdn_track
+     - as above
+     - prove, k-induction of length 6
+     - pass
+   * - A done is offered to a child exactly while the child is present and
+       has had fewer dones than the applies done at this instance (acked at
+       the root, done by the parent elsewhere), and names the next one
+       (DoneExact, DoneInOrder)
+     - dkt_sdn_track
+     - as above
+     - prove, k-induction of length 6
+     - pass
+   * - The origin is answered exactly once per own apply, at the root when
+       it is acked and elsewhere when its done arrives, with its tag
+       (AnswerExact, AnswerTag)
+     - dkt_sdn_track
+     - as above
+     - prove, k-induction of length 6
+     - pass
+   * - The unit's own pointer order assertions (PointerOrder,
+       ChildPointerOrder)
+     - dkt_sdn_track
+     - as above
+     - prove, k-induction of length 6
+     - pass
+
+The link proofs run abc pdr. The tracker proofs run smtbmc with yices as
+k-induction of length 6. TableExact and PointersExact make the properties
+inductive within six cycles, which closes in seconds, while abc pdr took
+minutes at DEPTH 4. Both units take their size as a parameter (CREDITS of the link ends,
+DEPTH of the tracker) that defaults to the package value, so the design is
+unchanged at default sizes.
+
+The properties that a unit can state alone are also assertions in the unit,
+and run in dv/unit/sdn and both top-level testbenches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Assertions
+   * - dkt_sdn_link_tx
+     - CreditNoUnderflow, CreditNoOverflow, CreditInRange, RspNotBehindReq
+   * - dkt_sdn_link_rx
+     - ReqBufferNoOverflow, ReqCreditPerPop, RspCreditPerArrival
+   * - dkt_sdn_track
+     - TableNoOverflow, AckBehindWrite, DoneBehindAck, ChildAckOrder,
+       ChildDoneOrder, DoneOnlyPresent, and the checks of the tracker's
+       inputs (AckHasApply, AckInOrder, DoneHasAck, DoneInOrder, PushNotFull,
+       LocalDoneLive)
+
+The properties that need the reference run as concurrent assertions in
+tb_formal, which drives three links (CREDITS 2, 3 and 4 with LATENCY 0, 1
+and 2) and four trackers (DEPTH 2 at the root with both children, DEPTH 4
+with one child, DEPTH 4 with none, and DEPTH 32 with both) from tb_formal_sdn.
+
+These proofs leave out the following:
+
+- One link with a reset shared by both ends. Resetting one end alone is not
+  supported by the interface and is not covered.
+- Flit fields other than message, hold and tag are zero in the link proof.
+  The data path of the receive buffer is covered by the FIFO proof.
+- Progress of the request class. Requests wait behind responses by design,
+  and a sender that offers a response in every cycle can hold requests back.
+- The choice among hold changes, acks and dones in dkt_sdn_tree, and the
+  own-completion bits and tags that dkt_sdn_tree keeps, which the tracker
+  proof takes as free inputs.
+- The tracker's default DEPTH of 32, which runs only in tb_formal, and any
+  child count other than two.
+- The behaviour of the neighbours. The tracker proof assumes acks and dones
+  that name outstanding applies in order. The unit asserts that in
+  simulation, and nothing proves it across instances.
+
+A planted fault in a copy of each unit was caught by its proof: a response
+ready that also waits for the request side, a request credit returned on
+arrival instead of on the pop, an ack that waits for an absent child, a
+done offered to an absent child, and a table slot freed before the done of
+the second child. These were run by hand and are not part of the target.
 
 Coverage
 --------

@@ -51,7 +51,7 @@ What is not yet done or not yet measured is listed under known issues below.
 | `dv/unit/` | unit testbenches (library, context tables, walk scheduler, walker, walk caches and L2 bank, fence unit and tree links) |
 | `dv/tb/` | single-instance top-level testbench |
 | `dv/tree/` | four-instance top-level testbench (a shootdown tree two hops deep) |
-| `dv/formal/` | SymbiYosys proofs of the common library |
+| `dv/formal/` | SymbiYosys proofs of the common library, the shootdown link and the ack tracker |
 | `dv/model/` | C reference model, reached over DPI |
 | `dv/rumur/` | Murphi models of the fence protocol |
 | `dv/mutants/` | mutant table |
@@ -72,7 +72,7 @@ because each of them is a single process.
 | `make lint` | Verilator -Wall and slang on every file list |
 | `make elab` | Yosys elaboration of the whole block, no latch, loop, undriven or multiply driven net |
 | `make test` | every unit testbench and both top-level testbenches (`UNIT=dv/tb`, `UNIT=dv/tree`, `TEST=name` to select) |
-| `make formal` | SymbiYosys proofs of the common library, and the same properties as assertions in Verilator |
+| `make formal` | SymbiYosys proofs of the common library, the shootdown link and the ack tracker, and the same properties as assertions in Verilator |
 | `make mutants` | the enabled rows of the mutant table |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` on the runs listed in `dv/coverage/runs` (unit testbenches and a `dv/tb` subset), at least 90% of lines and branches |
 | `make model` | the rumur models of the fence and tree protocols (outside CI) |
