@@ -235,6 +235,19 @@ snapshot of the set in cycle 4 from its registered set address, with the clears
 and the fill write of that cycle masked, so the 128-set read does not follow
 the bank arbitration in cycle 3.
 
+Cycle 3 is arranged so that few gates lie between a bank request and the RAM
+address. The front places a new lookup in its banks straight from the slice's
+request register. A lookup that some bank did not grant keeps its per-bank
+requests and sizes in flops, so the bank hash never follows the hold register.
+A bank decodes from flops whether an aged requester, a probe, a fill or an
+urgent scrub owns the cycle. Aged lookups are included, because the front
+holds every bank request until it is granted, so a lookup's age can pass the
+limit only while it is requested. Only the presence of a lookup and the grant
+arrive late. The set of the granted lookup is selected by an AND-OR on the
+one-hot grant, and each way RAM has its own address and enable gates
+(``dkt_l2_ram_port``), kept as separate module instances so that synthesis
+cannot merge them into one gate driving all sixteen macro tiles.
+
 A context switch adds the resolve, which answers three cycles after its
 handshake when no eviction is needed. Each L1 entry records the V bit of the
 current-context register it was filled under, and rebinding a register drops

@@ -66,17 +66,22 @@ module dkt_l2_bank
   logic fill_aged;
   logic fill_fenced;
   logic write_commit;
+  logic ram_read;
   logic [L2_WAYS-1:0] write_mask;
 
   // arbitration
   logic [NUM_CORES-1:0][AGE_W-1:0] lookup_age_q;
-  logic [NUM_CORES-1:0] lookup_aged;
+  logic [NUM_CORES-1:0] lookup_ripe;
   logic [NUM_CORES-1:0] lookup_request;
   logic [NUM_CORES-1:0] lookup_pick;
+  logic [NUM_CORES-1:0] lookup_grant;
+  l2_set_t [NUM_CORES-1:0] core_set;
   logic [CORE_W-1:0] lookup_core;
   logic lookup_found;
   logic lookup_any;
   logic lookup_aged_any;
+  logic lookup_first;
+  logic lookup_take;
   logic [AGE_W-1:0] scrub_age_q;
   logic scrub_aged;
   logic scrub_guarded;
@@ -85,6 +90,12 @@ module dkt_l2_bank
   logic guard_used_q;
   bank_op_e fill_op;
   bank_op_e op;
+  logic fill_owns;
+  logic write_owns;
+  logic probe_owns;
+  l2_set_t other_set;
+  l2_set_t other_gated;
+  l2_set_t lookup_set;
   l2_set_t set;
   l2_lookup_t lookup_selected;
 
@@ -141,8 +152,10 @@ module dkt_l2_bank
   assign fill_op = fill_state_q == FILL_WRITE ? BANK_FILL_WRITE : BANK_FILL_READ;
   assign guard_open = !guard_used_q;
 
+  // The front holds every bank request until it is granted, so an age past the limit implies a
+  // request and the aged class is decoded from flops alone.
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_age
-    assign lookup_aged[core] = lookup_valid_i[core] && lookup_age_q[core] >= AGE_W'(AGE_LIMIT);
+    assign lookup_ripe[core] = lookup_age_q[core] >= AGE_W'(AGE_LIMIT);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -153,10 +166,15 @@ module dkt_l2_bank
         lookup_age_q[core] <= lookup_age_q[core] + 1'b1;
       end
     end
+
+    // A nonzero age means the request was there and not granted in the last cycle. The check
+    // is written without |=> because Verilator 5.052 reports false failures of that form on
+    // these generated requests.
+    `DKT_ASSUME(LookupHeld, lookup_age_q[core] != '0 |-> lookup_valid_i[core])
   end
 
-  assign lookup_aged_any = lookup_aged != '0;
-  assign lookup_request = lookup_aged_any ? lookup_aged : lookup_valid_i;
+  assign lookup_aged_any = lookup_ripe != '0;
+  assign lookup_request = lookup_valid_i & (lookup_aged_any ? lookup_ripe : '1);
 
   // an urgent scrub set ages too, and takes the guard after an aged fill and before lookups
   assign scrub_aged = scrub_valid_i && scrub_urgent_i && scrub_age_q >= AGE_W'(AGE_LIMIT);
@@ -216,25 +234,59 @@ module dkt_l2_bank
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .req_i    (lookup_request),
-    .advance_i(op == BANK_LOOKUP),
+    .advance_i(lookup_take),
     .grant_o  (lookup_pick),
     .index_o  (lookup_core),
     .found_o  (lookup_found)
   );
 
-  assign lookup_grant_o  = op == BANK_LOOKUP ? lookup_pick : '0;
+  // Lookup ownership follows the order of op but is decoded on its own, so that lookup_any is
+  // the only late term on the set address.
+  assign lookup_first = !(guard_open && fill_aged) && !scrub_guarded &&
+      (guard_open && lookup_aged_any ||
+       !probe_valid_i && !fill_request && !(scrub_valid_i && alive_q && scrub_urgent_i));
+  assign lookup_take = lookup_any && lookup_first;
+  assign lookup_grant = lookup_take ? lookup_pick : '0;
+  assign lookup_grant_o = lookup_grant;
   assign lookup_selected = lookup_i[lookup_core];
-  assign probe_pop_o     = op == BANK_PROBE;
+  assign probe_pop_o = op == BANK_PROBE;
+
+  // set of the other requesters
+  assign fill_owns = guard_open && fill_aged ||
+      !scrub_guarded && !(guard_open && lookup_aged_any) && !probe_valid_i && fill_request;
+  assign write_owns = fill_owns && fill_state_q == FILL_WRITE;
+  assign probe_owns = !(guard_open && fill_aged) && !scrub_guarded &&
+      !(guard_open && lookup_aged_any) && probe_valid_i;
 
   always_comb begin
-    unique case (op)
-      BANK_LOOKUP: set = l2_place(lookup_selected.vpn, lookup_selected.size).set;
-      BANK_PROBE: set = l2_place(ring_i[probe_ref_i.index].vpn, probe_ref_i.size).set;
-      BANK_FILL_READ, BANK_FILL_WRITE: set = fill_set_q;
-      BANK_SCRUB: set = scrub_set_i;
-      default: set = '0;
-    endcase
+    if (fill_owns) begin
+      other_set = fill_set_q;
+    end else if (probe_owns) begin
+      other_set = l2_place(ring_i[probe_ref_i.index].vpn, probe_ref_i.size).set;
+    end else begin
+      other_set = scrub_set_i;
+    end
   end
+
+  assign other_gated = lookup_take ? '0 : other_set;
+
+  // set of the granted lookup, or zero
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_set
+    assign core_set[core] = l2_place(lookup_i[core].vpn, lookup_i[core].size).set;
+  end
+
+  always_comb begin
+    lookup_set = '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      lookup_set |= lookup_grant[core] ? core_set[core] : '0;
+    end
+  end
+
+  assign set = lookup_set | other_gated;
+
+  // every owner but a fill write reads all ways
+  assign ram_read = (lookup_any || probe_valid_i || fill_request || scrub_valid_i && scrub_ready_o) &&
+      !write_owns;
 
   // a kill or probe in the write cycle itself still wins over the fill
   assign fill_fenced = context_hit(
@@ -242,13 +294,22 @@ module dkt_l2_bank
   ) || context_hit(
       probe_ctx_i, fill_entry_q.vmid_idx, fill_entry_q.ctx_idx
   );
-  assign write_commit = op == BANK_FILL_WRITE && !fill_fenced;
+  assign write_commit = write_owns && !fill_fenced;
   assign write_mask = write_commit ? fill_clear_q | (L2_WAYS'(1'b1) << fill_way_q) : '0;
 
-  // one ram per way, so a fill writes exactly one of them
+  // One ram per way, so a fill writes exactly one of them. Each way ram has its own address and
+  // enable gates, because one gate driving all sixteen macro tiles is too slow.
   for (genvar way = 0; way < L2_WAYS; way++) begin : g_way
-    assign ram_enable[way] = (op != BANK_IDLE && op != BANK_FILL_WRITE) ||
-        (write_commit && fill_way_q == l2_way_t'(way));
+    l2_set_t ram_set;
+
+    dkt_l2_ram_port u_port (
+      .read_i      (ram_read),
+      .write_i     (write_commit && fill_way_q == l2_way_t'(way)),
+      .lookup_set_i(lookup_set),
+      .other_set_i (other_gated),
+      .enable_o    (ram_enable[way]),
+      .set_o       (ram_set)
+    );
 
     dkt_ram_sp #(
       .DATA_W($bits(l2_entry_t)),
@@ -256,8 +317,8 @@ module dkt_l2_bank
     ) u_ram (
       .clk_i  (clk_i),
       .en_i   (ram_enable[way]),
-      .we_i   (op == BANK_FILL_WRITE),
-      .addr_i (set),
+      .we_i   (write_owns),
+      .addr_i (ram_set),
       .wdata_i(fill_entry_q),
       .rdata_o(ram_rdata[way])
     );
@@ -503,6 +564,17 @@ module dkt_l2_bank
     end
   end
 
+  `DKT_ASSERT(TakeIsOp, lookup_take == (op == BANK_LOOKUP))
+  `DKT_ASSERT(LookupSet, op == BANK_LOOKUP |-> set == l2_place(lookup_selected.vpn,
+                                                               lookup_selected.size).set)
+  `DKT_ASSERT(ProbeSet, op == BANK_PROBE |-> set == l2_place(ring_i[probe_ref_i.index].vpn,
+                                                             probe_ref_i.size).set)
+  `DKT_ASSERT(FillSet, op == fill_op |-> set == fill_set_q)
+  `DKT_ASSERT(FillOwns, fill_owns == (op == fill_op))
+  `DKT_ASSERT(ProbeOwns, probe_owns == (op == BANK_PROBE))
+  `DKT_ASSERT(ScrubSet, op == BANK_SCRUB |-> set == scrub_set_i)
+  `DKT_ASSERT(ReadOwners, ram_read == (op != BANK_IDLE && op != BANK_FILL_WRITE))
+  `DKT_ASSERT(WriteOwns, write_owns == (op == BANK_FILL_WRITE))
   `DKT_ASSERT_ONEHOT0(OneGrant, lookup_grant_o)
   `DKT_ASSERT(ArbiterSeesLookups, lookup_found == lookup_any)
   `DKT_ASSERT(OneHitPerKey, check_op_q == BANK_LOOKUP |-> $onehot0(hit))

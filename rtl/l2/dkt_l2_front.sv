@@ -39,15 +39,14 @@ module dkt_l2_front
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_slice
     l2_lookup_t fresh;
-    l2_lookup_t source;
-    l2_lookup_t hold_d;
     l2_lookup_t hold_q;
-    l2_sizes_t want;
-    l2_sizes_t granted;
-    l2_sizes_t left_d;
-    l2_sizes_t left_q;
     logic hold_valid_q;
-    l2_bank_t [NUM_SIZES-1:0] bank_of;
+    l2_bank_t [NUM_SIZES-1:0] fresh_bank;
+    logic [L2_BANKS-1:0] fresh_valid;
+    page_size_e [L2_BANKS-1:0] fresh_size;
+    logic [L2_BANKS-1:0] held_d;
+    logic [L2_BANKS-1:0] held_q;
+    page_size_e [L2_BANKS-1:0] held_size_q;
 
     assign req_ready_o[core] = alive_q && !hold_valid_q;
     assign accept_o[core] = req_valid_i[core] && req_ready_o[core];
@@ -74,51 +73,57 @@ module dkt_l2_front
       accept_info_o[core].epoch = fresh.epoch;
     end
 
-    // a held lookup blocks the port, so the two sources never compete
-    assign source = hold_valid_q ? hold_q : fresh;
-    assign want = hold_valid_q ? left_q :
-        (accept_o[core] && !req_i[core].force_walk ? req_i[core].sizes : '0);
-
+    // A new lookup is placed from the port and a held one from its own flops, so the bank
+    // hash never follows the hold register and its multiplexer.
     for (genvar size = 0; size < NUM_SIZES; size++) begin : g_size
-      assign bank_of[size] = l2_place(source.vpn, page_size_e'(size)).bank;
-      assign granted[size] = want[size] && lookup_grant_i[bank_of[size]][core];
+      assign fresh_bank[size] = l2_place(req_i[core].vpn, page_size_e'(size)).bank;
     end
 
-    // bank requests
-    for (genvar bank = 0; bank < L2_BANKS; bank++) begin : g_bank
+    for (genvar bank = 0; bank < L2_BANKS; bank++) begin : g_place
       always_comb begin
-        lookup_valid_o[bank][core] = 1'b0;
-        lookup_o[bank][core] = source;
+        fresh_valid[bank] = 1'b0;
+        fresh_size[bank]  = SIZE_4K;
         for (int size = 0; size < NUM_SIZES; size++) begin
-          if (want[size] && bank_of[size] == l2_bank_t'(bank)) begin
-            lookup_valid_o[bank][core] = 1'b1;
-            lookup_o[bank][core].size  = page_size_e'(size);
+          if (req_i[core].sizes[size] && fresh_bank[size] == l2_bank_t'(bank)) begin
+            fresh_valid[bank] = 1'b1;
+            fresh_size[bank]  = page_size_e'(size);
           end
         end
+        fresh_valid[bank] = fresh_valid[bank] && accept_o[core] && !req_i[core].force_walk;
       end
     end
 
-    // sizes that lost arbitration retry from the hold register
-    assign left_d = want & ~granted;
+    // bank requests, a held lookup blocks the port so the two sources never compete
+    for (genvar bank = 0; bank < L2_BANKS; bank++) begin : g_bank
+      always_comb begin
+        lookup_valid_o[bank][core] = held_q[bank] || fresh_valid[bank];
+        lookup_o[bank][core] = hold_valid_q ? hold_q : fresh;
+        lookup_o[bank][core].size = hold_valid_q ? held_size_q[bank] : fresh_size[bank];
+      end
 
-    always_comb begin
-      hold_d = source;
-      hold_d.stale = source.stale || context_hit(kill_i, source.vmid_idx, source.ctx_idx);
+      assign held_d[bank] = lookup_valid_o[bank][core] && !lookup_grant_i[bank][core];
     end
 
+    // banks that did not grant retry from the hold register
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hold_valid_q <= 1'b0;
-        left_q <= '0;
+        held_q <= '0;
       end else begin
-        hold_valid_q <= left_d != '0;
-        left_q <= left_d;
+        hold_valid_q <= held_d != '0;
+        held_q <= held_d;
       end
     end
 
+    // The hold register loads on every handshake, whatever the grants, so the late grants reach
+    // no wide enable. It is read only while a bank request is held.
     always_ff @(posedge clk_i) begin
-      if (left_d != '0) begin
-        hold_q <= hold_d;
+      if (accept_o[core]) begin
+        hold_q <= fresh;
+        hold_q.stale <= context_hit(kill_i, fresh.vmid_idx, fresh.ctx_idx);
+        held_size_q <= fresh_size;
+      end else if (hold_valid_q) begin
+        hold_q.stale <= hold_q.stale || context_hit(kill_i, hold_q.vmid_idx, hold_q.ctx_idx);
       end
     end
 
@@ -126,8 +131,10 @@ module dkt_l2_front
         RequestHeld,
         req_valid_i[core] && !req_ready_o[core] |=> req_valid_i[core] && $stable(req_i[core]))
     `DKT_ASSERT(ProbesInOwnBanks,
-                want != '0 |->
-                bank_of[0] != bank_of[1] && bank_of[0] != bank_of[2] && bank_of[1] != bank_of[2])
+                req_valid_i[core] |->
+                fresh_bank[0] != fresh_bank[1] && fresh_bank[0] != fresh_bank[2] &&
+                fresh_bank[1] != fresh_bank[2])
+    `DKT_ASSERT(HeldOnlyWhenHolding, (held_q != '0) == hold_valid_q)
     `DKT_ASSERT_KNOWN(ReadyKnown, req_ready_o[core])
   end
 

@@ -136,8 +136,9 @@ submodule alone, and times the netlist at 2.6 ns and the slow corner before
 placement. Only data pins are timed, because the reset still fans out
 unbuffered. `scripts/synth_report` prints the figures below from the flow's
 reports. The last run took 100 minutes of synthesis with a peak of 3.4 GB,
-and 5 minutes of timing. Its RTL differs from the landed RTL only in one
-rewritten line of the L1 miss slots with the same logic.
+and 5 minutes of timing. Its RTL differs from the landed RTL in one
+rewritten line of the L1 miss slots with the same logic, and in the cycle-3
+rework of the L2 described below.
 
 | Figure | Measured |
 |---|---|
@@ -175,6 +176,24 @@ of dkt_ctx and its kill output to 64 loads, and the walk-cache lookup into
 dkt_vswc's response register. The fill register now stores the fill's bank
 when it takes the fill, and that path has +3.9 ps.
 
+The cycle-3 path has been reworked since that run. The front places a new
+lookup from the slice's request register and keeps a held lookup's bank
+requests in flops, a bank decodes the owner of the cycle from flops and
+selects the granted set by an AND-OR on the one-hot grant, and each way RAM
+has its own address and enable gates. The reworked units were synthesized
+and timed alone with the same flow, SDC and timing script, with
+`DESIGN_NAME` set to the unit. Every port of a unit run carries the SDC's
+delay of 30% of the period, so a path from an input of the unit starts
+780 ps late. The whole block has not been timed with this RTL.
+
+| Unit run | Cells | Worst setup slack | Worst path | RAM address pins |
+|---|---|---|---|---|
+| dkt_l2_front | 35,276 | +544.1 ps | `req_i` through the epoch read to `lookup_o` | no RAM |
+| dkt_l2_bank | 57,635 | +396.1 ps | `scrub_valid_i` through the fill write enable (19 loads) to the replacement bits | +1,101.2 ps (address), +493.2 ps (enable) |
+
+The front needs 326 ps from `req_i` to `lookup_valid_o`, and the bank 619 ps
+from `lookup_valid_i` to the RAM address pins.
+
 ## Known issues
 
 The test runner reads `dv/known_issues.txt`. A listed test still runs in
@@ -185,7 +204,7 @@ still fails.
 | Issue | Reason |
 |---|---|
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
-| Cycle-3 set address of the L2 banks | `make synth` gives -95.6 ps (206 endpoints) on the path from a front hold flop through the bank hash and the bank arbitration to the set address, before placement and with two gates of 17 and 18 loads unbuffered (see the measured results). Moving the valid snapshot read to cycle 4 was the first attempt. The second, a front that keeps its per-bank requests in flops, a set chosen by an AND-OR on the one-hot grant and one address gate per way RAM, reached +456.9 ps and +529.6 ps in unit runs of dkt_l2_bank and dkt_l2_front, but its new assertion that an ungranted bank request stays requested failed on `epoch_wrap` seed 102 with the cause not found, so it was not kept. |
+| Cycle-3 set address of the L2 banks | The last `make synth` gave -95.6 ps (206 endpoints) on the path from a front hold flop through the bank hash and the bank arbitration to the set address (see the measured results). The reworked path has been timed only in unit runs, and the whole block has not been synthesized with it. An earlier form of the rework was reverted because its assertion that an ungranted bank request stays requested (`\|=>` on the grant) failed on `epoch_wrap` seed 102. The RTL was right and the assertion was not. Verilator 5.052 reported the failure in instances that had no request in either cycle, and a monitor that samples the same property one time unit before each clock edge found no dropped request in the 167,000 cycles that the run lasted before it reached its error limit of 100,000 reported failures. The bank now checks the same rule in one cycle, as a nonzero age with no request (`LookupHeld`). |
 | Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. No layout has been run, and no gate-level check of the netlist in Icarus. |
 | Mutants | 28 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 is killed by `fence_inner_page`, where the fencing core keeps the old translation of a 4K or 64K combined entry under a VS 2M or 1G leaf after an hfence.vvma with an ASID at another page of the leaf. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is not enabled. `fence_fill_wait` killed it only through the FillHeld assumption of dkt_l2, and once that assumption allowed a poisoned walker to withdraw its waiting fill, the mutant survives both seeds (`scripts/run_mutants --only M27`), so no test shows the written fill as a wrong answer. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
