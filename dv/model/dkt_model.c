@@ -12,6 +12,8 @@
 #define NUM_CORES 8
 #define SIZE_NONE 64
 #define MAX_INSTANCES 8
+#define MAX_READ_WORDS 64
+#define MAX_FREE_CHANGES 10
 
 // address space layout
 #define HOST_TABLE_BASE 0x0000001000000000ull
@@ -127,7 +129,11 @@ static struct {
   uint32_t settled[MAX_INSTANCES];
   int64_t last_answer[MAX_INSTANCES];
   bool *required;
+  bool *mixed;
   const bool *view;
+  uint64_t read_words[MAX_READ_WORDS];
+  int read_count;
+  bool log_reads;
   bool initialized;
 } model;
 
@@ -243,6 +249,7 @@ static void track_change(uint64_t addr, uint64_t old, uint64_t value) {
     uint32_t capacity = model.tracked_capacity ? 2 * model.tracked_capacity : 1024;
     model.tracked = (tracked_t *)realloc(model.tracked, (size_t)capacity * sizeof(tracked_t));
     model.required = (bool *)realloc(model.required, (size_t)capacity * sizeof(bool));
+    model.mixed = (bool *)realloc(model.mixed, (size_t)capacity * sizeof(bool));
     model.tracked_capacity = capacity;
   }
   tracked_t *t = &model.tracked[model.version];
@@ -354,6 +361,7 @@ static void free_all(void) {
   for (uint32_t v = 1; v <= model.version && v < model.tracked_capacity; v++) free(model.tracked[v].fences);
   free(model.tracked);
   free(model.required);
+  free(model.mixed);
   free(model.fences);
 }
 
@@ -734,9 +742,16 @@ int dkt_model_cause(int status, int access, bool hlvx) {
   }
 }
 
+static void note_read(uint64_t addr) {
+  for (int k = 0; k < model.read_count; k++)
+    if (model.read_words[k] == addr) return;
+  if (model.read_count < MAX_READ_WORDS) model.read_words[model.read_count++] = addr;
+}
+
 static bool fetch(walk_t *w, uint64_t addr, uint64_t *pte) {
   w->refs++;
   *pte = mem_at(addr, w->version);
+  if (model.log_reads) note_read(addr);
   if (w->trace)
     printf("  model: read %2d at %014llx gives %016llx%s\n", w->refs, (unsigned long long)addr,
            (unsigned long long)*pte, error_of(addr) != AXI_OKAY ? " with an error response" : "");
@@ -1139,6 +1154,73 @@ static void explain_binding(int instance, int64_t accept, int64_t answer, uint32
   fflush(stdout);
 }
 
+static bool was_read(uint64_t addr) {
+  for (int k = 0; k < model.read_count; k++)
+    if (model.read_words[k] == addr) return true;
+  return false;
+}
+
+// Each entry may show its old or new value until a fence binds its change, so a walk can use a
+// new entry together with an older one whose change came first. Every subset of the free
+// changes at the words that the walk reads is tried, growing the set while new words are read.
+static bool mixed_views(const dkt_request *req, const dkt_response *seen, uint32_t *version) {
+  uint32_t chosen[MAX_FREE_CHANGES];
+  int count = 0;
+  bool found = false;
+  dkt_response resp;
+
+  model.read_count = 0;
+  model.log_reads = true;
+  model.view = NULL;
+  translate(req, model.version, false, &resp);
+  model.view = model.required;
+  translate(req, 0, false, &resp);
+
+  for (bool grown = true; grown && !found;) {
+    grown = false;
+    for (uint32_t v = 1; v <= model.version; v++) {
+      bool known = false;
+      if (model.required[v] || !was_read(model.tracked[v].addr)) continue;
+      for (int k = 0; k < count; k++) known |= chosen[k] == v;
+      if (known) continue;
+      if (count == MAX_FREE_CHANGES) {
+        printf("  model: more than %d free changes at the words read, mixed views not tried\n", MAX_FREE_CHANGES);
+        fflush(stdout);
+        model.log_reads = false;
+        model.view = NULL;
+        return false;
+      }
+      chosen[count++] = v;
+      grown = true;
+    }
+    if (!grown) break;
+    model.view = model.mixed;
+    for (uint32_t mask = 0; mask < (1u << count) && !found; mask++) {
+      memcpy(model.mixed, model.required, (size_t)(model.version + 1) * sizeof(bool));
+      for (int k = 0; k < count; k++)
+        if ((mask >> k) & 1) model.mixed[chosen[k]] = true;
+      translate(req, 0, false, &resp);
+      found = same_response(&resp, seen);
+    }
+  }
+  model.log_reads = false;
+  model.view = NULL;
+
+  // the version reported is the newest one whose changes all show
+  if (found) {
+    uint32_t w = 0;
+    while (w < model.version && model.mixed[w + 1]) w++;
+    *version = w;
+    printf("  model: mixed view");
+    for (int k = 0; k < count; k++)
+      printf("%s change %u at %014llx %s", k ? "," : "", chosen[k], (unsigned long long)model.tracked[chosen[k]].addr,
+             model.mixed[chosen[k]] ? "shown" : "hidden");
+    printf("\n");
+    fflush(stdout);
+  }
+  return found;
+}
+
 // newest view first; 1 when an allowed view matches, 0 when none does, -1 when only a view that
 // a bound fence forbids matches
 int dkt_model_check(int instance, const dkt_request *req, int64_t accept, int64_t answer, const dkt_response *seen,
@@ -1160,6 +1242,7 @@ int dkt_model_check(int instance, const dkt_request *req, int64_t accept, int64_
     }
   }
   model.view = NULL;
+  if (mixed_views(req, seen, version)) return 1;
   for (uint32_t w = model.version; w-- > 0;) {
     translate(req, w, false, &resp);
     if (same_response(&resp, seen)) {

@@ -578,6 +578,48 @@ static void test_fence_binding(void) {
   CHECK(expected.status == RESP_PAGE_FAULT);
 }
 
+// a walk may read a new vs leaf and still use a g leaf whose earlier change is not yet bound
+static void test_mixed_entries(void) {
+  dkt_model_init(92, 0, 0);
+  int vs = make_vm(MODE_SV39, MODE_SV39, 22, 7, SIZE_4K);
+  int g = vs - 1;
+  uint64_t va = dkt_model_map_random(vs, SIZE_4K, LEAF_RWXAD);
+  uint64_t other = dkt_model_map_random(vs, SIZE_4K, LEAF_RWXAD);
+  dkt_model_cover(vs, va, SIZE_4K, G_LEAF);
+  dkt_model_cover(vs, other, SIZE_4K, G_LEAF);
+  dkt_model_seal();
+  dkt_request req = space_request(vs, va, ACC_LOAD);
+  dkt_request far = space_request(vs, other, ACC_LOAD);
+  dkt_response old = run(&req), mixed = run(&far), expected;
+  uint32_t version;
+  uint64_t leaf = dkt_model_pte_addr(vs, va, 0);
+  uint64_t other_leaf = dkt_model_pte_addr(vs, other, 0);
+  uint64_t gpa = (dkt_model_peek(other_leaf) >> PTE_PPN_SHIFT) << 12;
+  uint64_t g_leaf = dkt_model_pte_addr(g, gpa, 0);
+
+  // the other page's g leaf moves first, then va's vs leaf takes that guest page
+  dkt_model_poke(g_leaf, dkt_model_peek(g_leaf) ^ (1ull << (PTE_PPN_SHIFT + 4)));
+  dkt_model_poke(leaf, dkt_model_peek(other_leaf));
+  CHECK(run(&req).ppn != mixed.ppn);
+  CHECK(dkt_model_check(0, &req, 10, 20, &mixed, &expected, &version) == 1 && version == 0);
+
+  // binding the vs change alone leaves the g change free, and the old vs leaf forbidden
+  dkt_request fence = req;
+  fence.op = OP_HFENCE_VVMA;
+  fence.rs1 = va;
+  fence.rs2 = 7;
+  dkt_model_fence_answer(dkt_model_fence_issue(0, &fence, 100), 110);
+  CHECK(dkt_model_check(0, &req, 120, 130, &mixed, &expected, &version) == 1);
+  CHECK(dkt_model_check(0, &req, 120, 130, &old, &expected, &version) == -1);
+
+  // a context fence of the vmid binds the g change too
+  fence.op = OP_HFENCE_GVMA;
+  fence.rs1_x0 = true;
+  fence.rs2 = 22;
+  dkt_model_fence_issue(0, &fence, 200);
+  CHECK(dkt_model_check(0, &req, 205, 210, &mixed, &expected, &version) != 1);
+}
+
 static void test_world(void) {
   int status[4] = {0, 0, 0, 0};
   int implicit = 0;
@@ -642,6 +684,7 @@ int dkt_model_self_test(void) {
   test_pbmt_and_range();
   test_versions_and_fences();
   test_fence_binding();
+  test_mixed_entries();
   test_world();
   printf("model self-test: %d checks, %d failures\n", checks, failures);
   fflush(stdout);
