@@ -31,7 +31,11 @@ sealed is recorded with the fences that cover it, and each fence enters the
 model at its request handshake with its instance, and again when its
 response is accepted. A translation is checked against the newest tables
 first. When that differs, the check tries older table versions, but every
-change that a fence binds on that request stays applied. A context fence
+change that a fence binds on that request stays applied. When no version
+matches, it tries every mix of the free changes at the entries that the walk
+reads, because each entry may show its old or new value until a fence binds
+its change. A walk can then use a new VS leaf together with a cached G-stage
+translation whose earlier change is still free. A context fence
 (rs1 x0, or any hfence.gvma) binds the requests of its own instance
 handshaken two or more cycles after it. Every fence binds each response
 accepted in or after the cycle in which the fence's own response is
@@ -298,9 +302,13 @@ The random test builds its own world through the model: the host in bare,
 Sv39 and Sv48, and eight VMs whose G stage is Sv39x4, Sv48x4 or bare, each
 with four VS tables (bare, Sv39, Sv48, Sv39), 40 mappings per space and 4
 target pages per mapping. After building, the model makes 5% of all table
-entries malformed (pointers and leaves of both stages), and 1% of entry
-addresses answer SLVERR or DECERR. The testbench records the leaf bits of
-every target before the corruption and picks the access fields against them.
+entries malformed (pointers and leaves of both stages), and a fixed share of
+entry addresses answer SLVERR or DECERR on every read. A fault is never
+cached, so an erring page is walked again on each request, and 0.2% of
+addresses (``+axi_error_ppm=2000``, the default) give about 1% of read
+responses. Seed 2 runs 1% of addresses instead. The test reports both shares
+on its MEASURE lines. The testbench records the leaf bits of every target
+before the corruption and picks the access fields against them.
 
 .. list-table::
    :header-rows: 1
@@ -482,9 +490,8 @@ after its arrival until the fall arrives. The sender may take none from 4
 cycles after the rise until 8 cycles before the fall, which is checked only on
 links that return credits at once, because a fall can wait for a credit after
 the sender's own view has dropped. These tests remap at most one leaf per VM at
-a time until its fence is answered, because the model matches whole table
-versions, and a walk that reads one pending change while it uses a cached entry
-older than another pending change matches none of them.
+a time until its fence is answered, while ``bcast_random`` can leave a VS and a
+G-stage remap of one VM pending together.
 
 On seeds 1 to 3 (seed 1 through ``make test UNIT=dv/tree TEST=bcast_flood``,
 seeds 2 and 3 with the same binary) ``bcast_flood`` passes with 16 to 18

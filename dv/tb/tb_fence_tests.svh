@@ -1188,6 +1188,7 @@ class tb_fence_random_test extends tb_random_test;
   function new(tb_env test_env);
     super.new(test_env);
     requests = 20000;
+    error_ppm = 10000;
     fence_percent = 3;
     change_every = 40;
     cover_fence = null;

@@ -25,8 +25,15 @@ class tb_random_test extends tb_test;
 
   localparam longint unsigned PTE_GLOBAL = 64'h20;
 
+  // An erring address answers with an error every time, and faults are never cached, so its
+  // page is walked again on every request. About one address in 500 gives 1% of responses.
+  localparam int RESPONSE_ERROR_PPM = 2000;
+
   longint requests;
   longint issued;
+  int error_ppm;
+  bit read_seen[longint unsigned];
+  bit read_failed[longint unsigned];
 
   // world size
   int vms;
@@ -99,12 +106,15 @@ class tb_random_test extends tb_test;
     entries = 0;
     globals_cleared = 0;
     label = "random";
+    error_ppm = RESPONSE_ERROR_PPM;
   endfunction
 
+  // +axi_error_ppm sets the share of page-table addresses that answer with an error
   virtual function void configure();
     void'($value$plusargs("requests=%d", requests));
+    void'($value$plusargs("axi_error_ppm=%d", error_ppm));
     malformed = 0.05;
-    axi_error = 0.01;
+    axi_error = real'(error_ppm) / 1.0e6;
   endfunction
 
   // page-size mix of vs (or single-stage) leaves and of g leaves
@@ -510,13 +520,34 @@ class tb_random_test extends tb_test;
     tb_log::measure({label, "_axi_error_replies"}, share(env.axi.error_replies, env.axi.reads));
   endfunction
 
+  // distinct page-table addresses read, and those that answered with an error
+  task watch_reads();
+    longint unsigned pending[NUM_WALKERS];
+    forever begin
+      @(posedge env.vif.clk);
+      #(DRIVE_DELAY + SAMPLE_DELAY);
+      if (!env.vif.rst_n) continue;
+      if (env.vif.axi_r_valid && env.vif.axi_r_ready) begin
+        longint unsigned addr = pending[env.vif.axi_r.id];
+        read_seen[addr] = 1'b1;
+        if (env.vif.axi_r.resp[1]) read_failed[addr] = 1'b1;
+      end
+      if (env.vif.axi_ar_valid && env.vif.axi_ar_ready)
+        pending[env.vif.axi_ar.id] = longint'(env.vif.axi_ar.addr);
+    end
+  endtask
+
   virtual task body();
     env.axi.latency_min = 1;
     env.axi.latency_max = 12;
     env.randomize_rates();
+    fork
+      watch_reads();
+    join_none
     traffic(64'h7fff_ffff_ffff);
     drain("random traffic");
     report_mix();
+    tb_log::measure({label, "_axi_error_addresses"}, share(longint'(read_failed.num()), longint'(read_seen.num())));
     if (env.sb.checked != longint'(requests))
       tb_log::error($sformatf("%0d requests issued, %0d answered", requests, env.sb.checked));
   endtask
