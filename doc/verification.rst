@@ -532,7 +532,10 @@ answer on. The model decides which table changes a fence covers.
    * - bcast_backpressure
      - Bursts of broadcasts from every instance with slow credit return on
        one link below the middle node, on the up link of the middle node, and
-       on every link. Each phase must run its chosen link out of credit.
+       on every link, three from each of cores 6 and 7. A last phase returns
+       every credit at once, and every core of every instance offers four.
+       Each phase must run its chosen link out of credit, the last one link 0
+       down.
    * - bcast_walkers_busy
      - 24 cold nested walks per instance on 400-cycle memory keep all 16
        walkers of every instance waiting on a read, while broadcasts of six

@@ -210,7 +210,8 @@ class tb_bcast_backpressure_test extends tb_bcast_random_test;
     fences   = 100000;
   endfunction
 
-  task phase(string name, int delays[NUM_LINKS][2], int starved_link, bit starved_up);
+  task phase(string name, int delays[NUM_LINKS][2], int starved_link, bit starved_up,
+             int first_core = 6, int burst = 3);
     longint starved_before;
     tb_link_monitor watched = tree.monitors[starved_link][starved_up];
     starved_before = watched.starved_cycles[CLASS_REQUEST] + watched.starved_cycles[CLASS_RESPONSE];
@@ -221,7 +222,8 @@ class tb_bcast_backpressure_test extends tb_bcast_random_test;
 
     // bursts of broadcasts from every instance, then traffic with more
     for (int i = 0; i < NUM_INSTANCES; i++)
-      for (int c = 6; c < NUM_CORES; c++) for (int n = 0; n < 3; n++) issue_fence(i, c, 100);
+      for (int c = first_core; c < NUM_CORES; c++)
+        for (int n = 0; n < burst; n++) issue_fence(i, c, 100);
     traffic(3000, 200, 100);
     drain_tree(name);
     if (watched.starved_cycles[CLASS_REQUEST] + watched.starved_cycles[CLASS_RESPONSE] == starved_before)
@@ -239,8 +241,10 @@ class tb_bcast_backpressure_test extends tb_bcast_random_test;
     phase("slow root receiver from the middle node", delays, 0, 1'b1);
     delays = '{'{20, 20}, '{64, 20}, '{20, 64}};
     phase("every link slow", delays, 1, 1'b0);
+    // Credits that return at once outlast a burst from two cores, so every core of every
+    // instance offers four broadcasts here, enough to run link 0 down out of credit.
     delays = '{'{0, 0}, '{0, 0}, '{0, 0}};
-    phase("no delay", delays, 0, 1'b0);
+    phase("no delay", delays, 0, 1'b0, 0, 4);
     final_sweep();
   endtask
 endclass
