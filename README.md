@@ -192,6 +192,5 @@ still fails.
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
-| Pending remaps in `bcast_random` | The model matches whole table versions, plus the changes that an answered fence binds. `bcast_random` can leave a VS remap and a G remap of one VM pending at the same time, and a walk that reads the new VS leaf while it uses an older cached G translation then matches no version, although the interface allows either version of each entry until its fence. Seed 7 fails on one guest page (ppn only) and is listed in `dv/known_issues.txt`. Its fence trace points to this cause, which has not been confirmed with a trace of the remaps. The stress tests `bcast_flood` and `bcast_walk_mix` keep at most one remap per VM pending. |
 | Apply limit of the tree | An instance stops taking applies while it holds 32 between taking them and forwarding their dones. `bcast_flood` has reached at most 26 at the root, so no test reaches that stop. |
 | L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. No test checks that case on its own. |
