@@ -284,6 +284,17 @@ that started before the fence is found whether or not the tables changed.
        40 cycles after its answer, after a change of the leaf. The page is
        then translated on the walking core and on a core that never held it,
        and both must see the new leaf.
+   * - fence_probe_guard
+     - The fenced page's old translation is held in the L2 and in one core's
+       L1, and its VS leaf is changed. Four cores keep its banks busy with L2
+       hits of another VM, and a fifth core streams address fences of a third
+       VM on those pages, so the probes queue in the L2. An hfence.vvma for
+       the page is offered, and a cold core offers a lookup of the page from
+       16 cycles before the fence to 16 cycles after it. A monitor on the ports
+       of dkt_l2 flags a hit of the page for a lookup made after its probe was
+       issued while that probe is still queued, and counts lookups of the page
+       that miss before its probe is done (at least one required). Once the
+       fence is answered both cores must see the new leaf.
    * - l1_hit_global
      - Lookups per cycle at L1 hit as in l1_hit_rate with V alternating, with
        every leaf global in both the host and the guest context of each

@@ -555,3 +555,288 @@ class tb_fence_fill_wait_test extends tb_fence_base;
     tb_log::measure("fence_fill_wait_passes", $sformatf("%0d", passes));
   endtask
 endclass
+
+// lookups, hits and misses of one watched page against the address probes queued in dkt_l2
+class tb_guard_watch;
+  typedef struct {
+    logic [VPN_W-1:0] vpn;
+    longint cycle;
+    longint first_miss;
+  } probe_t;
+
+  static longint cycle = 0;
+  static probe_t queued[$];
+  static logic [VPN_W-1:0] slot_vpn[NUM_CORES][L1_SLOTS];
+  static longint slot_cycle[NUM_CORES][L1_SLOTS];
+  static bit watching = 1'b0;
+  static logic [VPN_W-1:0] watched = '0;
+  static longint guarded = 0;
+  static longint hits_under_probe = 0;
+  static longint miss_lead_max = 0;
+  static longint unmatched_done = 0;
+  static longint probe_wait_max = 0;
+  static bit trace = 1'b0;
+
+  static function void reset();
+    queued.delete();
+  endfunction
+
+  static function void tick();
+    cycle++;
+  endfunction
+
+  static function void probe(logic [VPN_W-1:0] vpn);
+    probe_t entry;
+    entry.vpn = vpn;
+    entry.cycle = cycle;
+    entry.first_miss = -1;
+    queued.push_back(entry);
+  endfunction
+
+  static function void done();
+    probe_t entry;
+    if (queued.size() == 0) begin
+      unmatched_done++;
+      return;
+    end
+    entry = queued.pop_front();
+    if (cycle - entry.cycle > probe_wait_max) probe_wait_max = cycle - entry.cycle;
+    if (!watching || entry.vpn != watched) return;
+    if (trace)
+      tb_log::info($sformatf("guard watch: probe of cycle %0d done in cycle %0d", entry.cycle, cycle
+                   ));
+    if (entry.first_miss < 0) return;
+    if (cycle - entry.first_miss > miss_lead_max) miss_lead_max = cycle - entry.first_miss;
+    guarded++;
+  endfunction
+
+  static function void lookup(int core, logic [SLOT_W-1:0] slot, logic [VPN_W-1:0] vpn);
+    slot_vpn[core][slot]   = vpn;
+    slot_cycle[core][slot] = cycle;
+    if (trace && watching && vpn == watched)
+      tb_log::info($sformatf(
+                   "guard watch: core %0d slot %0d looks up in cycle %0d, %0d probes queued",
+                   core,
+                   slot,
+                   cycle,
+                   queued.size()
+                   ));
+  endfunction
+
+  // a lookup made after the probe was issued must not hit while the probe waits
+  static function void hit(int core, logic [SLOT_W-1:0] slot);
+    if (!watching || slot_vpn[core][slot] != watched) return;
+    if (trace)
+      tb_log::info($sformatf("guard watch: core %0d slot %0d hits in cycle %0d", core, slot, cycle
+                   ));
+    foreach (queued[q])
+    if (queued[q].vpn == watched && slot_cycle[core][slot] > queued[q].cycle) begin
+      hits_under_probe++;
+      tb_log::error($sformatf(
+                    "l2 hit for core %0d slot %0d page %h, looked up in cycle %0d after the probe of cycle %0d that is still queued",
+                    core,
+                    slot,
+                    watched,
+                    slot_cycle[core][slot],
+                    queued[q].cycle
+                    ));
+      return;
+    end
+  endfunction
+
+  // the page's old entry is valid in the l2, so a miss before its probe is done was suppressed
+  static function void miss(int core, logic [SLOT_W-1:0] slot);
+    if (!watching || slot_vpn[core][slot] != watched) return;
+    if (trace)
+      tb_log::info($sformatf("guard watch: core %0d slot %0d misses in cycle %0d", core, slot, cycle
+                   ));
+    foreach (queued[q])
+    if (queued[q].vpn == watched && queued[q].first_miss < 0) queued[q].first_miss = cycle;
+  endfunction
+endclass
+
+// An address fence's probe waits behind a stream of probes to the same bank while a cold core
+// looks up the fenced page, whose old translation is still in the L2. No lookup made after the
+// probe was issued may hit while it waits, and once the fence is answered the core must see the
+// new tables.
+class tb_fence_probe_guard_test extends tb_fence_base;
+  localparam int BUSY_PAGES = 120;
+  localparam int WARM_CORE = 0;
+  localparam int FENCE_CORE = 1;
+  localparam int FIRST_BUSY_CORE = 2;
+  localparam int LAST_BUSY_CORE = 5;
+  localparam int PROBE_CORE = 6;
+  localparam int LOOKUP_CORE = 7;
+  localparam int LEAD = 40;
+  localparam int FIRST_OFFSET = -16;
+  localparam int LAST_OFFSET = 16;
+
+  int vs;
+  int g;
+  int busy_vs;
+  int busy_g;
+  int probe_vs;
+  int probe_g;
+  longint unsigned page;
+  longint unsigned busy[BUSY_PAGES];
+  bit busy_on;
+  int passes;
+  int old_answers;
+
+  function new(tb_env test_env);
+    super.new(test_env);
+    busy_on = 1'b0;
+    passes = 0;
+    old_answers = 0;
+  endfunction
+
+  // the busy pages share the fenced page's 2M region and bits 16 and 12, so all its banks
+  virtual function void build();
+    longint unsigned region;
+    longint unsigned gpa = 64'h2_0000_0000;
+    int count = 0;
+
+    vs   = guest_space(9, 9, PAGE_4K, g);
+    page = dkt_dpi_map_random(vs, PAGE_4K, VS_RWX);
+    check_address(page, "the fenced page");
+    if (page == NO_ADDRESS) return;
+    void'(dkt_dpi_cover(vs, page, PAGE_4K, G_RWX));
+
+    busy_vs  = guest_space(9, 9, PAGE_4K, busy_g);
+    probe_vs = guest_space(9, 9, PAGE_4K, probe_g);
+    region   = page & ~64'h1f_ffff;
+    for (int index = 0; index < 512 && count < BUSY_PAGES; index++) begin
+      longint unsigned va = region | (longint'(index) << 12);
+      if (va[16] != page[16] || va[12] != page[12] || va == page) continue;
+      busy[count] = va;
+      if (dkt_dpi_map(
+              busy_vs, va, gpa + (longint'(count) << 12), PAGE_4K, VS_RWX
+          ) != 0 || dkt_dpi_cover(
+              busy_vs, va, PAGE_4K, G_RWX
+          ) < 0)
+        tb_log::error("test setup: busy page");
+      if (dkt_dpi_map(
+              probe_vs, va, gpa + (longint'(count) << 12), PAGE_4K, VS_RWX
+          ) != 0 || dkt_dpi_cover(
+              probe_vs, va, PAGE_4K, G_RWX
+          ) < 0)
+        tb_log::error("test setup: probe stream page");
+      count++;
+    end
+    if (count < BUSY_PAGES) tb_log::error("test setup: too few busy pages");
+  endfunction
+
+  // lookups of another vm age in the banks, and address fences of a third vm fill the probe queue
+  task keep_busy();
+    int next[NUM_CORES];
+    int fences = 0;
+    foreach (next[c]) next[c] = c * 17;
+    while (busy_on && !env.hung) begin
+      for (int c = FIRST_BUSY_CORE; c <= LAST_BUSY_CORE; c++)
+      if (env.cores[c].queue.size() < 2) begin
+        void'(send(c, request(busy_vs, busy[next[c]%BUSY_PAGES] + 64'h10, ACC_LOAD), "busy"));
+        next[c]++;
+      end
+      if (env.cores[PROBE_CORE].queue.size() < 2) begin
+        void'(send(
+            PROBE_CORE,
+            fence(
+                probe_vs, OP_HFENCE_VVMA, 1'b0, busy[fences%BUSY_PAGES], 1'b0
+            ),
+            "probe stream"
+        ));
+        fences++;
+      end
+      @(posedge env.vif.clk);
+    end
+    for (int c = FIRST_BUSY_CORE; c <= PROBE_CORE; c++) env.cores[c].queue.delete();
+  endtask
+
+  task pass(int offset);
+    string name = $sformatf("probe guard offset %0d", offset);
+    core_req_t fence_req = fence(vs, OP_HFENCE_VVMA, 1'b0, page, 1'b0);
+    tb_item warm;
+    tb_item fence_item;
+    tb_item first;
+    tb_item again;
+    tb_item cold;
+    longint start;
+    int version;
+
+    // clear the page everywhere, then hold its old translation in the l2 and in one l1
+    void'(send(FENCE_CORE, fence_req, {name, " clean-up"}));
+    drain({name, " clean-up"});
+    warm = send(WARM_CORE, request(vs, page + 64'h40, ACC_LOAD), {name, " warm"});
+    drain({name, " warm"});
+    version = flip(leaf_addr(vs, page), PTE_WRITE);
+
+    busy_on = 1'b1;
+    fork
+      keep_busy();
+    join_none
+    env.wait_cycles(LEAD);
+
+    start = env.cycle - longint'(FIRST_OFFSET) + 2;
+    fence_item = send_at(FENCE_CORE, fence_req, name, start);
+    first = send_at(
+        LOOKUP_CORE,
+        request(
+            vs, page + 64'h80, ACC_LOAD
+        ),
+        {
+          name, " lookup"
+        },
+        start + longint'(offset)
+    );
+    wait_answered(fence_item);
+    wait_answered(first);
+    busy_on = 1'b0;
+    @(posedge env.vif.clk);
+    drain(name);
+    if (is_old(first, version)) old_answers++;
+
+    again = send(LOOKUP_CORE, request(vs, page + 64'h100, ACC_LOAD), {name, " again"});
+    cold  = send(WARM_CORE, request(vs, page + 64'h180, ACC_LOAD), {name, " warm core again"});
+    drain({name, " check"});
+    if (is_old(again, version))
+      tb_log::error($sformatf(
+                    "%s: the looking-up core kept the old translation after the fence", name));
+    if (is_old(cold, version))
+      tb_log::error($sformatf("%s: the warming core kept the old translation after the fence", name
+                    ));
+    passes++;
+  endtask
+
+  virtual task body();
+    quiet_memory(3);
+    for (int i = 0; i < BUSY_PAGES; i++)
+      void'(send(FIRST_BUSY_CORE + i % 4, request(busy_vs, busy[i], ACC_LOAD), "busy warm-up"));
+    drain("busy warm-up");
+
+    tb_guard_watch::trace    = $test$plusargs("trace_guard");
+    tb_guard_watch::watched  = VPN_W'(page >> 12);
+    tb_guard_watch::watching = 1'b1;
+    for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET && !env.hung; offset++) pass(offset);
+    tb_guard_watch::watching = 1'b0;
+
+    tb_log::measure("fence_probe_guard_passes", $sformatf("%0d", passes));
+    tb_log::measure("fence_probe_guard_guarded_misses", $sformatf("%0d", tb_guard_watch::guarded));
+    tb_log::measure("fence_probe_guard_miss_to_probe_done_max", $sformatf(
+                    "%0d", tb_guard_watch::miss_lead_max));
+    tb_log::measure("fence_probe_guard_probe_wait_max", $sformatf(
+                    "%0d", tb_guard_watch::probe_wait_max));
+    tb_log::info($sformatf("%0d first lookups answered from the old tables", old_answers));
+    if (tb_guard_watch::queued.size() != 0)
+      tb_log::error($sformatf(
+                    "%0d probes still queued after the drain, so the probe watch cannot run",
+                    tb_guard_watch::queued.size()
+                    ));
+    if (tb_guard_watch::unmatched_done != 0)
+      tb_log::error($sformatf(
+                    "%0d probe_done pulses with no probe queued, so the probe watch cannot run",
+                    tb_guard_watch::unmatched_done
+                    ));
+    if (tb_guard_watch::guarded == 0)
+      tb_log::error("cover: no lookup of the fenced page missed before its probe was done");
+  endtask
+endclass

@@ -303,6 +303,10 @@ package tb_pkg;
         tb_fence_fill_wait_test test = new(env);
         return test;
       end
+      "fence_probe_guard": begin
+        tb_fence_probe_guard_test test = new(env);
+        return test;
+      end
       "bank_storm": begin
         tb_bank_storm_test test = new(env);
         return test;

@@ -193,4 +193,3 @@ still fails.
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
 | Apply limit of the tree | An instance stops taking applies while it holds 32 between taking them and forwarding their dones. `bcast_flood` has reached at most 26 at the root, so no test reaches that stop. |
-| L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. No test checks that case on its own. |
