@@ -509,7 +509,7 @@ seeds 2 and 3 with the same binary) ``bcast_flood`` passes with 16 to 18
 broadcast fences open per instance at the peak and the slowest fence of a
 burst answered 1,154 to 1,312 cycles after its handshake at the longest credit
 delay. The root held at most 22 to 25 applies without their dones, so the stop
-at 32 applies is not reached by this test. ``bcast_walk_mix`` passes on seeds
+at 32 applies is not reached by this test, and ``bcast_apply_room`` reaches it. ``bcast_walk_mix`` passes on seeds
 1 and 2, with 24 restart holds rising on the links during the broadcast
 streams of seed 1 and no core fence taken inside a hold span.
 
@@ -595,6 +595,16 @@ answer on. The model decides which table changes a fence covers.
        hold at most 32 applies without their dones (the middle node 32 plus
        its four receive buffers), and no instance takes two core fences in one
        cycle.
+   * - bcast_apply_room
+     - Cores 4 to 7 of the flooding instances keep two broadcasts each
+       waiting while cores 1 to 3 translate, for 2,000 cycles per phase. In
+       the first two phases a core of instance 3, then of instance 2, keeps a
+       translation response on its port, so no apply completes there, and
+       takes it at the end. In the last phase every instance floods and
+       credits for flits up link 1 return after 64 cycles, so instance 2
+       sends four acks in that time. The root must hold 32 applies without
+       their dones in the last phase and never more, and every broadcast of
+       every phase must be answered once the hold or the flood ends.
    * - bcast_walk_mix
      - Fences of all 16 forms, half of them broadcast, from cores 6 and 7 of
        every instance over translations on 20 to 60-cycle memory, then cold

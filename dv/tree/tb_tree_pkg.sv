@@ -78,6 +78,10 @@ package tb_tree_pkg;
         tb_bcast_walk_mix_test test = new(env);
         return test;
       end
+      "bcast_apply_room": begin
+        tb_bcast_apply_room_test test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

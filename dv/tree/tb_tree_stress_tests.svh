@@ -33,9 +33,8 @@ class tb_tree_stress_test extends tb_bcast_random_test;
     return 1'b0;
   endfunction
 
-  // The model offers whole table versions, so it cannot match a walk that reads one pending change
-  // and a cached entry older than another. At most one remap per VM (per host space) is therefore
-  // pending until its fence is answered.
+  // At most one remap per VM (per host space) is pending until its fence is answered, so these
+  // tests keep the VS and G-stage changes of a VM apart, which bcast_random mixes.
   virtual function void issue_fence(int node, int core, int broadcast_percent);
     int form = rng.below(NUM_FORMS);
     int space = random_space(guest_form(form));
@@ -489,5 +488,147 @@ class tb_bcast_walk_mix_test extends tb_tree_stress_test;
     tb_log::info($sformatf(
                  "%0d translations, %0d fences, %0d hold spans checked", sent, fenced, holds_checked
                  ));
+  endtask
+endclass
+
+// the root reaches its room of APPLY_ROOM applies while one child is slow to ack, and every
+// fence completes once that child acks again
+class tb_bcast_apply_room_test extends tb_tree_stress_test;
+  localparam int FLOOD_CYCLES = 2000;
+  localparam int FLOOD_CORES = 4;
+
+  longint room_cycles;
+  int phase_peak;
+
+  function new(tb_tree_env tree_env);
+    super.new(tree_env);
+    requests = 1000000;
+    fences   = 1000000;
+  endfunction
+
+  virtual function void build();
+    build_world(3, 2, 2, 32);
+  endfunction
+
+  // applies sent on link 0 whose done has not been sent on it
+  function int root_held();
+    int held = 0;
+    foreach (tree.protocol.fences[f])
+    if (tree.protocol.fences[f].apply_cycle[0] >= 0 && tree.protocol.fences[f].done_cycle[0] < 0)
+      held++;
+    return held;
+  endfunction
+
+  // Fence cores of every instance but the quiet one broadcast without pause, and the other
+  // cores translate, for FLOOD_CYCLES.
+  task flood(int quiet, ref tb_tree_fence started[$]);
+    longint stop = tree.cycle + longint'(FLOOD_CYCLES);
+    while (tree.cycle < stop && !tree.hung()) begin
+      for (int i = 0; i < NUM_INSTANCES; i++) begin
+        if (i == quiet) continue;
+        for (int c = NUM_CORES - FLOOD_CORES; c < NUM_CORES; c++)
+        if (tree.envs[i].cores[c].queue.size() < 2) begin
+          issue_fence(i, c, 100);
+          started.push_back(tree.fences[$]);
+        end
+        for (int c = 1; c < NUM_CORES - FLOOD_CORES; c++)
+        if (tree.envs[i].cores[c].queue.size() < 1 && rng.percent(20)) begin
+          void'(tree.send(i, c, random_translation(), $sformatf("request %0d", sent)));
+          sent++;
+        end
+      end
+      release_leaves();
+      watch_tags();
+      begin
+        int held = root_held();
+        if (held > phase_peak) phase_peak = held;
+        if (held == APPLY_ROOM) room_cycles++;
+      end
+      @(posedge tree.envs[0].vif.clk);
+    end
+  endtask
+
+  task settle(string name, ref tb_tree_fence started[$], input longint released);
+    longint last = released;
+    drain_tree(name);
+    foreach (started[f])
+      if (!started[f].answered)
+        tb_log::error($sformatf("%s: %s never answered", name, started[f].item.name));
+      else if (started[f].item.valid_cycle > last) last = started[f].item.valid_cycle;
+    tb_log::info($sformatf(
+                 "%s: %0d broadcast fences, the last answered %0d cycles after the release",
+                 name,
+                 started.size(),
+                 last - released
+                 ));
+  endtask
+
+  function void check_room(string name, string label, bit required);
+    tb_log::measure($sformatf("bcast_apply_room_%s_root_peak", label), $sformatf("%0d", phase_peak
+                    ));
+    tb_log::measure($sformatf("bcast_apply_room_%s_cycles_full", label), $sformatf(
+                    "%0d", room_cycles));
+    if (required && phase_peak < APPLY_ROOM)
+      tb_log::error($sformatf(
+                    "cover: the root held at most %0d applies in phase %s, %0d required",
+                    phase_peak,
+                    name,
+                    APPLY_ROOM
+                    ));
+  endfunction
+
+  // A core of the held instance keeps a translation response on its port, so no apply
+  // completes there and no ack leaves it until the core takes the response. The held
+  // instance stops taking applies after its own limits, so the root need not reach its room.
+  task held_response(int node, string label);
+    string name = $sformatf("response held in instance %0d", node);
+    tb_tree_fence started[$];
+    tb_item held;
+    longint released;
+
+    drain_tree({"before ", name});
+    tree.set_rates(100, 100);
+    room_cycles = 0;
+    phase_peak = 0;
+    held = tree.send(node, 0, random_translation(), {"held by ", name});
+    tree.envs[node].cores[0].ready_percent = 0;
+    while (held.valid_cycle < 0 && !tree.hung()) @(posedge tree.envs[0].vif.clk);
+    tb_log::info($sformatf("apply room phase %s", name));
+
+    flood(node, started);
+    released = tree.cycle;
+    tree.envs[node].cores[0].ready_percent = 100;
+    settle(name, started, released);
+    check_room(name, label, 1'b0);
+  endtask
+
+  // Credits for flits up a link return only after LINK_MAX_DELAY cycles, so its child sends
+  // four acks in that time.
+  task slow_credit(int link, string label);
+    string name = $sformatf("credits up link %0d returned after %0d cycles", link, LINK_MAX_DELAY);
+    tb_tree_fence started[$];
+    longint released;
+
+    drain_tree({"before ", name});
+    tree.set_rates(100, 100);
+    room_cycles = 0;
+    phase_peak  = 0;
+    tree.set_credit_delay(link, 0, LINK_MAX_DELAY);
+    tb_log::info($sformatf("apply room phase %s", name));
+
+    flood(-1, started);
+    released = tree.cycle;
+    settle(name, started, released);
+    tree.set_credit_delay(link, 0, 0);
+    check_room(name, label, 1'b1);
+  endtask
+
+  virtual task body();
+    tree.set_memory(1, 12);
+    held_response(3, "held_leaf");
+    held_response(2, "held_child");
+    slow_credit(1, "slow_credit");
+    final_sweep();
+    tb_log::info($sformatf("%0d translations, %0d fences", sent, fenced));
   endtask
 endclass

@@ -131,6 +131,7 @@ of four instances two hops deep (root, two children, one grandchild).
 | Context fence take-effect in the tree | at most 2 cycles | 2 | `bcast_local_effect` |
 | Random translations on every instance with broadcast and local fences of every form from every instance, 12,000 requests and 240 fences on seeds 1 and 3, 6,000 and 120 on seed 2 | no mismatch, every request within the response bound | no mismatch, no request past the bound before its growth for covering fences | `bcast_random` (seeds 1, 2, 3) |
 | Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound grown by the restart limit (19,264 to 31,936 cycles) | 671 to 1,327 | `restart_limit` |
+| Applies held by the root without their dones while broadcasts flood the tree and credits for flits up link 1 return after 64 cycles, and every fence answered afterwards | stops at 32, nothing lost, no hang | 32 for 292 and 433 cycles, every fence answered (1,970 to 2,342 cycles after the flood) | `bcast_apply_room` (seeds 1, 2) |
 
 `make synth` synthesizes dkt_top at full size, with ABC mapping each unit
 submodule alone, and times the netlist at 2.6 ns and the slow corner before
@@ -192,4 +193,3 @@ still fails.
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
-| Apply limit of the tree | An instance stops taking applies while it holds 32 between taking them and forwarding their dones. `bcast_flood` has reached at most 26 at the root, so no test reaches that stop. |
