@@ -31,7 +31,11 @@ sealed is recorded with the fences that cover it, and each fence enters the
 model at its request handshake with its instance, and again when its
 response is accepted. A translation is checked against the newest tables
 first. When that differs, the check tries older table versions, but every
-change that a fence binds on that request stays applied. A context fence
+change that a fence binds on that request stays applied. When no version
+matches, it tries every mix of the free changes at the entries that the walk
+reads, because each entry may show its old or new value until a fence binds
+its change. A walk can then use a new VS leaf together with a cached G-stage
+translation whose earlier change is still free. A context fence
 (rs1 x0, or any hfence.gvma) binds the requests of its own instance
 handshaken two or more cycles after it. Every fence binds each response
 accepted in or after the cycle in which the fence's own response is
@@ -280,6 +284,17 @@ that started before the fence is found whether or not the tables changed.
        40 cycles after its answer, after a change of the leaf. The page is
        then translated on the walking core and on a core that never held it,
        and both must see the new leaf.
+   * - fence_probe_guard
+     - The fenced page's old translation is held in the L2 and in one core's
+       L1, and its VS leaf is changed. Four cores keep its banks busy with L2
+       hits of another VM, and a fifth core streams address fences of a third
+       VM on those pages, so the probes queue in the L2. An hfence.vvma for
+       the page is offered, and a cold core offers a lookup of the page from
+       16 cycles before the fence to 16 cycles after it. A monitor on the ports
+       of dkt_l2 flags a hit of the page for a lookup made after its probe was
+       issued while that probe is still queued, and counts lookups of the page
+       that miss before its probe is done (at least one required). Once the
+       fence is answered both cores must see the new leaf.
    * - l1_hit_global
      - Lookups per cycle at L1 hit as in l1_hit_rate with V alternating, with
        every leaf global in both the host and the guest context of each
@@ -298,9 +313,13 @@ The random test builds its own world through the model: the host in bare,
 Sv39 and Sv48, and eight VMs whose G stage is Sv39x4, Sv48x4 or bare, each
 with four VS tables (bare, Sv39, Sv48, Sv39), 40 mappings per space and 4
 target pages per mapping. After building, the model makes 5% of all table
-entries malformed (pointers and leaves of both stages), and 1% of entry
-addresses answer SLVERR or DECERR. The testbench records the leaf bits of
-every target before the corruption and picks the access fields against them.
+entries malformed (pointers and leaves of both stages), and a fixed share of
+entry addresses answer SLVERR or DECERR on every read. A fault is never
+cached, so an erring page is walked again on each request, and 0.2% of
+addresses (``+axi_error_ppm=2000``, the default) give about 1% of read
+responses. Seed 2 runs 1% of addresses instead. The test reports both shares
+on its MEASURE lines. The testbench records the leaf bits of every target
+before the corruption and picks the access fields against them.
 
 .. list-table::
    :header-rows: 1
@@ -482,16 +501,15 @@ after its arrival until the fall arrives. The sender may take none from 4
 cycles after the rise until 8 cycles before the fall, which is checked only on
 links that return credits at once, because a fall can wait for a credit after
 the sender's own view has dropped. These tests remap at most one leaf per VM at
-a time until its fence is answered, because the model matches whole table
-versions, and a walk that reads one pending change while it uses a cached entry
-older than another pending change matches none of them.
+a time until its fence is answered, while ``bcast_random`` can leave a VS and a
+G-stage remap of one VM pending together.
 
 On seeds 1 to 3 (seed 1 through ``make test UNIT=dv/tree TEST=bcast_flood``,
 seeds 2 and 3 with the same binary) ``bcast_flood`` passes with 16 to 18
 broadcast fences open per instance at the peak and the slowest fence of a
 burst answered 1,154 to 1,312 cycles after its handshake at the longest credit
 delay. The root held at most 22 to 25 applies without their dones, so the stop
-at 32 applies is not reached by this test. ``bcast_walk_mix`` passes on seeds
+at 32 applies is not reached by this test, and ``bcast_apply_room`` reaches it. ``bcast_walk_mix`` passes on seeds
 1 and 2, with 24 restart holds rising on the links during the broadcast
 streams of seed 1 and no core fence taken inside a hold span.
 
@@ -525,7 +543,10 @@ answer on. The model decides which table changes a fence covers.
    * - bcast_backpressure
      - Bursts of broadcasts from every instance with slow credit return on
        one link below the middle node, on the up link of the middle node, and
-       on every link. Each phase must run its chosen link out of credit.
+       on every link, three from each of cores 6 and 7. A last phase returns
+       every credit at once, and every core of every instance offers four.
+       Each phase must run its chosen link out of credit, the last one link 0
+       down.
    * - bcast_walkers_busy
      - 24 cold nested walks per instance on 400-cycle memory keep all 16
        walkers of every instance waiting on a read, while broadcasts of six
@@ -574,6 +595,16 @@ answer on. The model decides which table changes a fence covers.
        hold at most 32 applies without their dones (the middle node 32 plus
        its four receive buffers), and no instance takes two core fences in one
        cycle.
+   * - bcast_apply_room
+     - Cores 4 to 7 of the flooding instances keep two broadcasts each
+       waiting while cores 1 to 3 translate, for 2,000 cycles per phase. In
+       the first two phases a core of instance 3, then of instance 2, keeps a
+       translation response on its port, so no apply completes there, and
+       takes it at the end. In the last phase every instance floods and
+       credits for flits up link 1 return after 64 cycles, so instance 2
+       sends four acks in that time. The root must hold 32 applies without
+       their dones in the last phase and never more, and every broadcast of
+       every phase must be answered once the hold or the flood ends.
    * - bcast_walk_mix
      - Fences of all 16 forms, half of them broadcast, from cores 6 and 7 of
        every instance over translations on 20 to 60-cycle memory, then cold

@@ -109,7 +109,8 @@ figures on `MEASURE` lines.
 | 512 hfence.gvma gpa on one VMID with fills between, and another VMID's fences meanwhile | at most 2 cycles | 2 and 2 | `fence_burst` |
 | Worst lookup latency under an address fence every cycle on the same banks | within the response bound (9,472) | 274 (1.48 lookups per cycle) | `fence_stream` |
 | Epoch wraps under lookup traffic on every core, with every response and fence in its bound | no hang | 4 VS wraps (and 1 G wrap on seed 2) in about 1,030 fences | `epoch_wrap` |
-| Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 67.6% translated, no mismatch | `random` |
+| Random requests, 5% malformed PTEs, 1% AXI error responses | no mismatch, no hang | 200,000 requests, 73.7% translated, 1.05% of 83,930 read responses and 0.3% of PTE addresses with an error, no mismatch | `random` (seed 1) |
+| Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 73.5% translated, 1.2% of PTE addresses and 4.8% of 72,855 read responses with an error, no mismatch | `random` (seed 2) |
 
 Measured by `make coverage` (100 runs of unit testbenches and a `dv/tb`
 subset, merged).
@@ -130,6 +131,7 @@ of four instances two hops deep (root, two children, one grandchild).
 | Context fence take-effect in the tree | at most 2 cycles | 2 | `bcast_local_effect` |
 | Random translations on every instance with broadcast and local fences of every form from every instance, 12,000 requests and 240 fences on seeds 1 and 3, 6,000 and 120 on seed 2 | no mismatch, every request within the response bound | no mismatch, no request past the bound before its growth for covering fences | `bcast_random` (seeds 1, 2, 3) |
 | Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound grown by the restart limit (19,264 to 31,936 cycles) | 671 to 1,327 | `restart_limit` |
+| Applies held by the root without their dones while broadcasts flood the tree and credits for flits up link 1 return after 64 cycles, and every fence answered afterwards | stops at 32, nothing lost, no hang | 32 for 292 and 433 cycles, every fence answered (1,970 to 2,342 cycles after the flood) | `bcast_apply_room` (seeds 1, 2) |
 
 `make synth` synthesizes dkt_top at full size, with ABC mapping each unit
 submodule alone, and times the netlist at 2.6 ns and the slow corner before
@@ -210,7 +212,3 @@ still fails.
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
-| Pending remaps in `bcast_random` | The model matches whole table versions, plus the changes that an answered fence binds. `bcast_random` can leave a VS remap and a G remap of one VM pending at the same time, and a walk that reads the new VS leaf while it uses an older cached G translation then matches no version, although the interface allows either version of each entry until its fence. Seed 7 fails on one guest page (ppn only) and is listed in `dv/known_issues.txt`. Its fence trace points to this cause, which has not been confirmed with a trace of the remaps. The stress tests `bcast_flood` and `bcast_walk_mix` keep at most one remap per VM pending. |
-| Cover of the phase without credit delay in `bcast_backpressure` | The phase without credit delay requires link 0 down to run out of credit, but with credits returned at once it need not. Seeds 1, 2 and 3 fail on that cover line alone and are listed in `dv/known_issues.txt`, and every other check of those runs passes. |
-| Apply limit of the tree | An instance stops taking applies while it holds 32 between taking them and forwarding their dones. `bcast_flood` has reached at most 26 at the root, so no test reaches that stop. |
-| L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. No test checks that case on its own. |
