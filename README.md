@@ -211,4 +211,5 @@ still fails.
 | Mutants | 28 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 is killed by `fence_inner_page`, where the fencing core keeps the old translation of a 4K or 64K combined entry under a VS 2M or 1G leaf after an hfence.vvma with an ASID at another page of the leaf. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is not enabled. `fence_fill_wait` killed it only through the FillHeld assumption of dkt_l2, and once that assumption allowed a poisoned walker to withdraw its waiting fill, the mutant survives both seeds (`scripts/run_mutants --only M27`), so no test shows the written fill as a wrong answer. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
+| L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. `fence_probe_guard` fences a page while two cores look it up and finds no stale answer, but in its runs no lookup made after the probe was issued reached the bank before the probe (the longest probe wait is 13 cycles), so the suppression itself is not shown at the ports. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
