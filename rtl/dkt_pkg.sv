@@ -1,7 +1,14 @@
 package dkt_pkg;
 
+  // DKT_SMALL selects the reduced sizes that are laid out on one machine
+`ifdef DKT_SMALL
+  localparam bit REDUCED = 1'b1;
+`else
+  localparam bit REDUCED = 1'b0;
+`endif
+
   // cluster and request
-  localparam int unsigned NUM_CORES = 8;
+  localparam int unsigned NUM_CORES = REDUCED ? 4 : 8;
   localparam int unsigned CORE_W = $clog2(NUM_CORES);
   localparam int unsigned REQ_ID_W = 4;
   localparam int unsigned NUM_REQ_IDS = 1 << REQ_ID_W;
@@ -19,28 +26,28 @@ package dkt_pkg;
   localparam int unsigned PTE_W = 64;
 
   // arrays
-  localparam int unsigned L1_ENTRIES = 64;
-  localparam int unsigned L1_SLOTS = 8;
+  localparam int unsigned L1_ENTRIES = REDUCED ? 4 : 64;
+  localparam int unsigned L1_SLOTS = REDUCED ? 2 : 8;
   localparam int unsigned SLOT_W = $clog2(L1_SLOTS);
   localparam int unsigned NUM_SLOTS = NUM_CORES * L1_SLOTS;
   localparam int unsigned L2_BANKS = 4;
   localparam int unsigned L2_BANK_W = $clog2(L2_BANKS);
   localparam int unsigned L2_SETS = 128;
-  localparam int unsigned L2_WAYS = 8;
-  localparam int unsigned L2_HUGE_ENTRIES = 32;
-  localparam int unsigned MISS_LANES = 4;
-  localparam int unsigned NUM_WALKERS = 16;
+  localparam int unsigned L2_WAYS = REDUCED ? 4 : 8;
+  localparam int unsigned L2_HUGE_ENTRIES = REDUCED ? 4 : 32;
+  localparam int unsigned MISS_LANES = REDUCED ? 2 : 4;
+  localparam int unsigned NUM_WALKERS = REDUCED ? 2 : 16;
   localparam int unsigned WALKER_W = $clog2(NUM_WALKERS);
-  localparam int unsigned PENDING_DEPTH = 16;
-  localparam int unsigned VSWC_ENTRIES = 64;
+  localparam int unsigned PENDING_DEPTH = REDUCED ? 4 : 16;
+  localparam int unsigned VSWC_ENTRIES = REDUCED ? 4 : 64;
   localparam int unsigned GTLB_SETS = 128;
   localparam int unsigned GTLB_WAYS = 4;
-  localparam int unsigned GWC_ENTRIES = 32;
+  localparam int unsigned GWC_ENTRIES = REDUCED ? 4 : 32;
 
   // contexts and epochs
-  localparam int unsigned VMID_ENTRIES = 64;
+  localparam int unsigned VMID_ENTRIES = REDUCED ? 4 : 64;
   localparam int unsigned VMID_IDX_W = $clog2(VMID_ENTRIES);
-  localparam int unsigned CTX_ENTRIES = 128;
+  localparam int unsigned CTX_ENTRIES = REDUCED ? 8 : 128;
   localparam int unsigned CTX_IDX_W = $clog2(CTX_ENTRIES);
   localparam int unsigned EPOCH_W = 8;
   localparam int unsigned SCRUB_LATENCY = 4;
