@@ -4,11 +4,12 @@ TEST ?=
 TEST_TIMEOUT ?= 600
 BUILD_TIMEOUT ?= 3600
 JOBS ?= $(shell nproc)
+PNR_UNITS ?=
 VERIBLE_FLAGS = --port_declarations_indentation=indent --named_port_indentation=indent \
   --named_parameter_indentation=indent --formal_parameters_indentation=indent
 SV_SOURCES = $(shell find rtl dv syn -name '*.sv' -o -name '*.svh' 2>/dev/null)
 
-.PHONY: help lint elab test formal coverage model mutants synth format format-check
+.PHONY: help lint elab test formal coverage model mutants synth pnr gate format format-check
 
 help:
 	@echo "make lint          Verilator -Wall and slang on rtl/*.f (rtl/dkt_top.f required) and rtl/lib"
@@ -22,6 +23,11 @@ help:
 	@echo "make mutants       the enabled rows of dv/mutants/table.tsv, each on a copy of the tree"
 	@echo "make synth         OpenROAD flow synthesis of dkt_top on asap7 (FLOW_HOME), slow-corner timing"
 	@echo "                   of the netlist, then cells, area, macros and worst paths by unit"
+	@echo "make pnr           OpenROAD flow layout of every unit at the reduced sizes (DKT_SMALL), one unit"
+	@echo "                   at a time (PNR_UNITS selects), then cells, area, slack of both corners, DRC"
+	@echo "                   and unrouted nets of each"
+	@echo "make gate          dv/tb smoke at the reduced sizes on the RTL and on the netlist of make pnr"
+	@echo "                   (routed if finished, else synthesized), and the Icarus reset check from X"
 	@echo "make format        verible-verilog-format in place, format-check only reports"
 	@echo "BUILD_DIR=$(BUILD_DIR) holds every output, JOBS=$(JOBS) bounds compile, test and synthesis jobs"
 	@echo "TEST_TIMEOUT=$(TEST_TIMEOUT) and BUILD_TIMEOUT=$(BUILD_TIMEOUT) seconds bound each test and each build"
@@ -58,6 +64,12 @@ mutants:
 
 synth:
 	scripts/synth $(BUILD_DIR) $(JOBS)
+
+pnr:
+	PNR_UNITS="$(PNR_UNITS)" scripts/pnr $(BUILD_DIR) $(JOBS)
+
+gate:
+	scripts/gate $(BUILD_DIR) $(JOBS)
 
 format:
 	verible-verilog-format $(VERIBLE_FLAGS) --inplace $(SV_SOURCES)

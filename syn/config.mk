@@ -1,6 +1,8 @@
 export PLATFORM = asap7
-export DESIGN_NAME = dkt_top
-export DESIGN_NICKNAME = dkt_top
+# DKT_UNIT names the module laid out by make pnr, one unit at a time
+DKT_UNIT ?= dkt_top
+export DESIGN_NAME = $(DKT_UNIT)
+export DESIGN_NICKNAME = $(DKT_UNIT)
 
 DKT_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
@@ -10,7 +12,9 @@ DKT_EXPAND = expand() { while read -r word path; do case "$$word" in \
   cd $(DKT_ROOT) && expand < rtl/dkt_top.f
 export VERILOG_FILES := $(shell $(DKT_EXPAND)) $(DKT_ROOT)/syn/fakeram_models.sv
 export VERILOG_INCLUDE_DIRS = $(DKT_ROOT)/rtl/lib
-export VERILOG_DEFINES = -DDKT_ASAP7_MACROS
+# DKT_DEFINES=-DDKT_SMALL selects the reduced sizes of make pnr
+DKT_DEFINES ?=
+export VERILOG_DEFINES = -DDKT_ASAP7_MACROS $(DKT_DEFINES)
 export SDC_FILE = $(DKT_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
