@@ -45,9 +45,9 @@ package dkt_pkg;
   localparam int unsigned GWC_ENTRIES = REDUCED ? 4 : 32;
 
   // contexts and epochs
-  localparam int unsigned VMID_ENTRIES = REDUCED ? 4 : 64;
+  localparam int unsigned VMID_ENTRIES = REDUCED ? 16 : 64;
   localparam int unsigned VMID_IDX_W = $clog2(VMID_ENTRIES);
-  localparam int unsigned CTX_ENTRIES = REDUCED ? 8 : 128;
+  localparam int unsigned CTX_ENTRIES = REDUCED ? 32 : 128;
   localparam int unsigned CTX_IDX_W = $clog2(CTX_ENTRIES);
   localparam int unsigned EPOCH_W = 8;
   localparam int unsigned SCRUB_LATENCY = 4;
