@@ -1,0 +1,14 @@
++define+DKT_SMALL
+rtl/dkt_pkg.sv
+dv/tb/tb_lint.vlt
+dv/gate/gate.vlt
+--output-split-cfuncs 3000
++incdir+dv/tb
+dv/model/dkt_model.c
+dv/model/dkt_model_dpi.c
+dv/model/test_model.c
+-CFLAGS -DDKT_MODEL_NO_MAIN
+dv/tb/tb_dut_if.sv
+dv/tb/tb_pkg.sv
+dv/tb/tb_top.sv
+syn/fakeram_models.sv
