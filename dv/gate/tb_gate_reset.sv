@@ -90,6 +90,7 @@ module tb_gate_reset;
   initial begin
     int failures;
     string names;
+    core_req_t idle_req;
 
     failures = 0;
     rst_n = 1'bx;
@@ -97,8 +98,9 @@ module tb_gate_reset;
     strap.root = 1'b1;
     strap.child_present = '0;
     core_req_valid = '0;
-    core_req = 'x;
-    for (int core = 0; core < NUM_CORES; core++) core_req[core].op = OP_TRANSLATE;
+    idle_req = 'x;
+    idle_req.op = OP_TRANSLATE;
+    core_req = {NUM_CORES{idle_req}};
     core_resp_ready = '0;
     axi_ar_ready = 1'b0;
     axi_r_valid = 1'b0;
