@@ -39,4 +39,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
+# A unit laid out alone has up to about 2,100 port bits, more than the edge of its core holds,
+# so the die is widened by a margin that carries only pins.
+export CORE_MARGIN = 10
 export PLACE_DENSITY = 0.55
