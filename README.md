@@ -51,6 +51,7 @@ What is not yet done or not yet measured is listed under known issues below.
 | `dv/unit/` | unit testbenches (library, context tables, walk scheduler, walker, walk caches and L2 bank, fence unit and tree links) |
 | `dv/tb/` | single-instance top-level testbench |
 | `dv/tree/` | four-instance top-level testbench (a shootdown tree two hops deep) |
+| `dv/gate/` | file list and Icarus reset check for the netlist at the reduced sizes |
 | `dv/formal/` | SymbiYosys proofs of the common library |
 | `dv/model/` | C reference model, reached over DPI |
 | `dv/rumur/` | Murphi models of the fence protocol |
@@ -77,6 +78,8 @@ because each of them is a single process.
 | `make coverage` | line, branch and cover-point coverage of `rtl/` on the runs listed in `dv/coverage/runs` (unit testbenches and a `dv/tb` subset), at least 90% of lines and branches |
 | `make model` | the rumur models of the fence and tree protocols (outside CI) |
 | `make synth` | ASAP7 synthesis of `dkt_top` and slow-corner timing of the netlist (outside CI) |
+| `make pnr` | ASAP7 layout of every unit at the reduced sizes, timed at both corners (outside CI, `PNR_UNITS` to select) |
+| `make gate` | `dv/tb` smoke at the reduced sizes on the RTL and on the synthesized netlist, and the reset check from X in Icarus (outside CI) |
 
 `make test` starts the longest builds first (`dv/tree`, `dv/unit/walk`,
 `dv/tb`) and runs the tests of each directory as soon as its own build is
@@ -88,6 +91,65 @@ Models are compiled with `-O1`. `make mutants` builds each test directory
 once for the baseline runs, starts every row at once on one jobserver of
 `JOBS` tokens, and compiles its models with `-O0`, because a mutant run is
 short and its build is not.
+
+## Reduced sizes
+
+The define `DKT_SMALL` selects reduced sizes in `rtl/dkt_pkg.sv` for layout
+and gate-level simulation on one machine. Every unit is present at these
+sizes, and every replicated unit has at least two copies. Timing of the
+full-size block comes from `make synth`.
+
+| Parameter | Full size | Reduced |
+|---|---|---|
+| `NUM_CORES` (L1 slices) | 8 | 4 |
+| `L1_ENTRIES` | 64 | 4 |
+| `L1_SLOTS` (miss slots per slice) | 8 | 2 |
+| `MISS_LANES` | 4 | 2 |
+| `NUM_WALKERS` | 16 | 2 |
+| `PENDING_DEPTH` | 16 | 4 |
+| `L2_WAYS` | 8 | 4 |
+| `L2_HUGE_ENTRIES` | 32 | 4 |
+| `VSWC_ENTRIES` | 64 | 4 |
+| `GWC_ENTRIES` | 32 | 4 |
+| `VMID_ENTRIES` | 64 | 16 |
+| `CTX_ENTRIES` | 128 | 32 |
+
+The four L2 banks keep their 128 sets, because the bank and set functions
+of `dkt_l2_pkg` are written for them, and the G-TLB keeps 128 sets of four
+ways. The L2 needs at least four ways for its tree PLRU, and
+`dkt_l2_collect` needs at least two cores on each miss lane, so four cores
+and two lanes are the fewest that keep two lanes. The context table must
+hold more entries than there are pinning references (22 at these sizes).
+With 4 VMID and 8 context entries, six `dv/tb` tests (`reset`, `random`,
+`fence_random`, `corners`, `bank_storm` and `reset_walks`) stopped with no
+request taken or answered for 20,000 cycles. At the reduced sizes the RAM
+macros are 32 `fakeram7_128x64` in the L2 banks and 8 in the G-TLB.
+
+The shootdown tree, the walk pipeline, the L2 banks and the G-TLB do not
+shrink with these sizes, so the reduced block still synthesizes to 317,002
+cells (`make gate`), well past the 40,000 or so that route on one machine
+of 24 GB.
+`make pnr` therefore lays the reduced design out unit by unit, with dkt_l1
+and dkt_l2 taken by their submodules: `dkt_l2_bank`, `dkt_l2_front`,
+`dkt_walk`, `dkt_sdn`, `dkt_gtlb`, `dkt_l1_slice`, `dkt_l2_collect`,
+`dkt_l2_huge`, `dkt_l2_probe`, `dkt_wsched`, `dkt_vswc`, `dkt_scrub`,
+`dkt_sdn_relookup` and `dkt_ctx`. dkt_ctx is the largest of them, at about
+49,000 cells with its 32 context entries, and runs last. The 2,034 cells of
+dkt_l2 outside its submodules are timed only by `make synth`, and dkt_l1
+and dkt_top hold no cells of their own. Every unit is laid out from
+`syn/config.mk` (`DKT_UNIT` names the module) and
+`syn/constraint.sdc`, which gives every input and output port a maximum
+delay of 780 ps and a minimum delay of 130 ps against the 2.6 ns clock, with
+50 ps of uncertainty. A register path to or from a port thus has 1,770 ps
+inside the unit, and a path through a unit from port to port has 990 ps.
+These delays assume that the other side of each port takes at most 780 ps,
+so a path between two units is covered only where that holds.
+
+A unit passes when every net is routed, the detailed router leaves no DRC
+violation, and the worst setup and hold slack are not negative at the slow
+(WC) and the fast (BC) corner, on parasitics extracted from the routed
+layout. `scripts/pnr_report` prints these figures for one unit and fails
+on a missing report or an unparsed line.
 
 ## Measured results
 
@@ -175,6 +237,32 @@ of dkt_ctx and its kill output to 64 loads, and the walk-cache lookup into
 dkt_vswc's response register. The fill register now stores the fill's bank
 when it takes the fill, and that path has +3.9 ps.
 
+`make gate` checks the netlist of the reduced sizes (`DKT_SMALL`), which
+it synthesizes with `syn/config.mk` and simulates with the ASAP7 TT cell
+models of the PDK and the RAM macro models of `syn/fakeram_models.sv`. The
+reset check starts the Icarus simulation with every flop, RAM word, the
+reset and the data inputs unknown, holds reset for 8 cycles and then checks
+every valid, ready and credit output in each of the next 64 cycles. The op
+field of each core request is driven, because `core_req_ready_o` selects on
+it between the grant of the fence unit and the skid register. The figures
+below come from the steps of `make gate`, run one at a time.
+
+| Figure | Measured |
+|---|---|
+| Cells of the reduced dkt_top, macros included | 317,002 |
+| Area of the reduced dkt_top, macros included | 53,734.5 um2 |
+| RAM macros (fakeram7_128x64) | 40 (32 in the L2 banks, 8 in the G-TLB) |
+| `dv/tb` smoke on the RTL at the reduced sizes | passes (12 responses, 1,001 cycles) |
+| `dv/tb` smoke on the synthesized netlist | not yet measured (see known issues) |
+| Control outputs unknown after reset from X (Icarus) | none in 64 cycles |
+
+A run with the op left unknown as well failed on `core_req_ready_o` alone,
+which shows that the check sees an unknown output. That run was made at
+the earlier reduced sizes with 4 VMID and 8 context entries.
+
+`make pnr` had not finished the layout of any unit when these results were
+written, so no layout figure is measured yet.
+
 ## Known issues
 
 The test runner reads `dv/known_issues.txt`. A listed test still runs in
@@ -186,7 +274,10 @@ still fails.
 |---|---|
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
 | Cycle-3 set address of the L2 banks | `make synth` gives -95.6 ps (206 endpoints) on the path from a front hold flop through the bank hash and the bank arbitration to the set address, before placement and with two gates of 17 and 18 loads unbuffered (see the measured results). Moving the valid snapshot read to cycle 4 was the first attempt. The second, a front that keeps its per-bank requests in flops, a set chosen by an AND-OR on the one-hot grant and one address gate per way RAM, reached +456.9 ps and +529.6 ps in unit runs of dkt_l2_bank and dkt_l2_front, but its new assertion that an ungranted bank request stays requested failed on `epoch_wrap` seed 102 with the cause not found, so it was not kept. |
-| Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. No layout has been run, and no gate-level check of the netlist in Icarus. |
+| Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The layout of `make pnr` covers the reduced sizes only, unit by unit. |
+| Layout of the whole block | The reduced block is about 250,000 cells, so it is laid out unit by unit (see reduced sizes), and the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. |
+| Gate-level smoke | The Verilator build of `dv/tb` on the 317,002-cell netlist with the ASAP7 cell models ran for over an hour on a shared machine without finishing, so `make gate` has not yet given the netlist smoke figure. Its other steps pass. |
+| `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
 | Mutants | 28 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 is killed by `fence_inner_page`, where the fencing core keeps the old translation of a 4K or 64K combined entry under a VS 2M or 1G leaf after an hfence.vvma with an ASID at another page of the leaf. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is not enabled. `fence_fill_wait` killed it only through the FillHeld assumption of dkt_l2, and once that assumption allowed a poisoned walker to withdraw its waiting fill, the mutant survives both seeds (`scripts/run_mutants --only M27`), so no test shows the written fill as a wrong answer. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
