@@ -1,6 +1,8 @@
 export PLATFORM = asap7
-export DESIGN_NAME = dkt_top
-export DESIGN_NICKNAME = dkt_top
+# DKT_UNIT names the module laid out by make pnr, one unit at a time
+DKT_UNIT ?= dkt_top
+export DESIGN_NAME = $(DKT_UNIT)
+export DESIGN_NICKNAME = $(DKT_UNIT)
 
 DKT_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
@@ -10,7 +12,9 @@ DKT_EXPAND = expand() { while read -r word path; do case "$$word" in \
   cd $(DKT_ROOT) && expand < rtl/dkt_top.f
 export VERILOG_FILES := $(shell $(DKT_EXPAND)) $(DKT_ROOT)/syn/fakeram_models.sv
 export VERILOG_INCLUDE_DIRS = $(DKT_ROOT)/rtl/lib
-export VERILOG_DEFINES = -DDKT_ASAP7_MACROS
+# DKT_DEFINES=-DDKT_SMALL selects the reduced sizes of make pnr
+DKT_DEFINES ?=
+export VERILOG_DEFINES = -DDKT_ASAP7_MACROS $(DKT_DEFINES)
 export SDC_FILE = $(DKT_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -35,4 +39,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
+# A unit laid out alone has up to about 2,100 port bits, more than the edge of its core holds,
+# so the die is widened by a margin that carries only pins.
+export CORE_MARGIN = 10
 export PLACE_DENSITY = 0.55
