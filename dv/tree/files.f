@@ -1,12 +1,15 @@
--f rtl/dkt_top.f
+// dkt_top comes from block.f, so only the package of the RTL is read here
+rtl/dkt_pkg.sv
 dv/tb/tb_lint.vlt
 dv/tree/tb_tree_lint.vlt
+dv/tree/tb_tree_block.vlt
 --output-split-cfuncs 3000
 +incdir+dv/tb
 +incdir+dv/tree
 dv/model/dkt_model.c
 dv/model/dkt_model_dpi.c
 dv/model/test_model.c
+dv/tree/tb_tree_main.cpp
 -CFLAGS -DDKT_MODEL_NO_MAIN
 dv/tb/tb_dut_if.sv
 dv/tb/tb_pkg.sv
