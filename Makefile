@@ -17,7 +17,8 @@ help:
 	@echo "                   UNIT=dv/unit/<unit>, UNIT=dv/tb or UNIT=dv/tree selects one directory, TEST=<name or glob> a test"
 	@echo "make formal        SymbiYosys proofs of dv/formal/*.sby on rtl/lib, then the same properties"
 	@echo "                   as concurrent assertions in Verilator on random stimulus"
-	@echo "make coverage      line, branch and cover-point coverage of rtl/ on the runs of dv/coverage/runs"
+	@echo "make coverage      line, branch and cover-point coverage of rtl/ on the runs of dv/coverage/runs,"
+	@echo "                   taking the data of each run that the last make test passed on the same build"
 	@echo "make model         rumur on dv/rumur/*.m, five minutes each"
 	@echo "make mutants       the enabled rows of dv/mutants/table.tsv, each on a copy of the tree"
 	@echo "make synth         OpenROAD flow synthesis of dkt_top on asap7 (FLOW_HOME), slow-corner timing"
@@ -28,6 +29,8 @@ help:
 	@echo
 	@echo "A test directory holds files.f (Verilator options and sources, paths from the repository"
 	@echo "root), top module tb_<unit> (tb_top in dv/tb) and tests, one '<name> <seed> [plusargs]' a line."
+	@echo "With a block.f beside it, dkt_top is built once from that list as a library that every"
+	@echo "instance of the testbench shares (dv/tree), and files.f holds only the RTL package."
 	@echo "A test passes when it exits 0 and prints TEST PASSED and no line starting %Error or ERROR."
 	@echo "dv/known_issues.txt lists '<dir>/<test> <reason>'; such a test still runs but cannot fail make test."
 	@echo "scripts/draw_mutants draws the mutant table once (--add N appends). A row runs in make mutants"
