@@ -1,4 +1,4 @@
 `verilator_config
 
-// Only rtl/ is measured, so the testbench carries no counters, which slowed every run.
+// only rtl/ is measured, so the testbench carries no counters
 coverage_off -file "dv/*"
