@@ -64,8 +64,9 @@ What is not yet done or not yet measured is listed under known issues below.
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
 rumur for the models and OpenROAD-flow-scripts for synthesis. `bash .ci/run`
 installs what is missing from apt and runs the checks that CI runs (lint,
-elab, test, coverage, formal, mutants). Lint and elab run beside test,
-because each of them is a single process.
+elab, test, coverage, formal, mutants). Lint, elab and formal are short and
+run beside make test. Coverage and mutants both take what make test leaves
+behind, so they follow it, and coverage runs beside mutants.
 
 | Command | What it does |
 |---|---|
@@ -74,7 +75,7 @@ because each of them is a single process.
 | `make test` | every unit testbench and both top-level testbenches (`UNIT=dv/tb`, `UNIT=dv/tree`, `TEST=name` to select) |
 | `make formal` | SymbiYosys proofs of the common library, and the same properties as assertions in Verilator |
 | `make mutants` | the enabled rows of the mutant table |
-| `make coverage` | line, branch and cover-point coverage of `rtl/` on the runs listed in `dv/coverage/runs` (unit testbenches and a `dv/tb` subset), at least 90% of lines and branches |
+| `make coverage` | line, branch and cover-point coverage of `rtl/` on the runs listed in `dv/coverage/runs` (unit testbenches, every `dv/tree` run and a `dv/tb` subset), at least 90% of lines and branches |
 | `make model` | the rumur models of the fence and tree protocols (outside CI) |
 | `make synth` | ASAP7 synthesis of `dkt_top` and slow-corner timing of the netlist (outside CI) |
 
@@ -82,12 +83,72 @@ because each of them is a single process.
 `dv/tb`) and runs the tests of each directory as soon as its own build is
 done. Verilator runs, C++ compile jobs and test runs all take their slots
 from one GNU make jobserver of `JOBS` tokens, so a long build uses the jobs
-that the others leave free. A `BUILT` line gives the time of each build,
-split into the Verilator run and the make run that compiles the model.
-Models are compiled with `-O1`. `make mutants` builds each test directory
-once for the baseline runs, starts every row at once on one jobserver of
-`JOBS` tokens, and compiles its models with `-O0`, because a mutant run is
-short and its build is not.
+that the others leave free. A `BUILT` line gives the wall time of each
+build and the time spent in Verilator and in make.
+
+The four instances of the tree testbench share one model of `dkt_top`. It
+is verilated once from `dv/tree/block.f` with `--lib-create` and compiled
+into a library, while the testbench is verilated with the generated wrapper
+in place of the RTL. A flat build of the tree holds a copy of the whole
+design for each instance. A monitor bound into a unit of `dkt_top` in the
+tree is listed in `dv/tree/block.f`. The block is built without the
+testbench and without `--timing`, so such a monitor has no delays and
+reaches the testbench only through DPI-C. `dv/tb` holds one instance and is
+built flat, so its monitors call the testbench classes directly.
+
+Every model that make test builds counts line, branch and cover-property
+coverage of `rtl/` (the testbench carries no counters), and each run writes
+its data file beside its log. `make coverage`
+builds in the same folders, which costs nothing when make test has built the
+same sources, takes the data of every selected run that the last make test
+passed on that model, and runs only the others. `make mutants` takes the
+unmutated result of a test from the last make test when that run covered
+every seed of the test and came after the last change to a source. It
+starts every row at once on one jobserver of `JOBS` tokens, the `dv/tb`
+rows first, and compiles the mutated copies at `-O0` without coverage,
+because a mutant run is short and its build is not. Each row runs on the
+shortest test that kills it (M04 and M23 on `dv/unit/ctx evict_pinned`).
+The models of make test are compiled at `-O1`, which took 73% of the
+compile time of `-Os` on the ctx unit testbench and simulated as fast,
+while `-O0` simulated five times slower.
+
+### Times
+
+The figures below come from single runs at JOBS=4 on the eight-core
+machine while other builds kept it loaded (load average 20 to 33), so they
+are longer than on an idle machine. CPU time is the user and system time of
+the target and everything that it started. The whole of `bash .ci/run` has
+not been timed on these sources.
+
+| Target | Jobs | Wall time | CPU time | Run |
+|---|---|---|---|---|
+| `make test` | 4 | 2,385 s | 4,996 s | one run from an empty build folder: 161 runs passed and 4 failed as known issues, and fence_random seed 3 timed out at 600 s |
+| `make coverage` | 4 | 3 s | 3 s | right after that make test, every selected run taken from it |
+| `make mutants` | 4 | 2,572 s | 4,820 s | right after that make coverage, every baseline taken from make test: 26 rows killed, 2 waived |
+| `make formal` | 2 | 48 s | 28 s | one run on its own |
+
+fence_random seed 3 (100,000 requests) needs 343 s of CPU time with the
+coverage counters, and under that load it ran past its 600 s limit. Run on
+its own beside the same load it passed in 804 s. The counters make a `dv/tb`
+run about 1.5 times slower (random seed 5 and fence_random seed 1, run side
+by side with and without them), which costs less than the separate coverage
+build and runs that they replace.
+
+The builds of that make test took the times below. In that run the wall
+time of a build also counts its wait for its first job, and the runs of a
+directory were queued as its build finished. The runner now starts the
+runs of the slowest directory first.
+
+| Build | Wall time | Verilator | make |
+|---|---|---|---|
+| `dv/tree` | 1,266 s | 196 s | 1,076 s |
+| `dv/tb` | 1,211 s | 201 s | 1,010 s |
+| `dv/unit/walk` | 359 s | 42 s | 316 s |
+| `dv/unit/ctx` | 487 s | 31 s | 278 s |
+| `dv/unit/wc` | 721 s | 14 s | 180 s |
+| `dv/unit/wsched` | 657 s | 9 s | 173 s |
+| `dv/unit/sdn` | 160 s | 11 s | 150 s |
+| `dv/unit/lib` | 446 s | 2 s | 85 s |
 
 ## Measured results
 
@@ -111,12 +172,13 @@ figures on `MEASURE` lines.
 | Epoch wraps under lookup traffic on every core, with every response and fence in its bound | no hang | 4 VS wraps (and 1 G wrap on seed 2) in about 1,030 fences | `epoch_wrap` |
 | Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 67.6% translated, no mismatch | `random` |
 
-Measured by `make coverage` (100 runs of unit testbenches and a `dv/tb`
-subset, merged).
+Measured by `make coverage` (115 runs of the unit testbenches, every
+`dv/tree` run and a `dv/tb` subset, merged, four runs that failed as known
+issues left out).
 
 | Figure | Target | Measured |
 |---|---|---|
-| Line coverage of `rtl/` | at least 90% | 99.4% (1,296 of 1,304) |
+| Line coverage of `rtl/` | at least 90% | 99.7% (1,300 of 1,304) |
 | Branch coverage of `rtl/` | at least 90% | 99.0% (774 of 782) |
 | Cover properties and test plan cover points | every one hit | every one hit |
 
