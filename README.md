@@ -106,8 +106,10 @@ unmutated result of a test from the last make test when that run covered
 every seed of the test and came after the last change to a source. It
 starts every row at once on one jobserver of `JOBS` tokens, the `dv/tb`
 rows first, and compiles the mutated copies at `-O0` without coverage,
-because a mutant run is short and its build is not. Each row runs on the
-shortest test that kills it (M04 and M23 on `dv/unit/ctx evict_pinned`).
+because a mutant run is short and its build is not. M04 and M23 run on
+`dv/unit/ctx evict_pinned`, which kills both in a fraction of the time of
+resolve_evict. The rows in dkt_l1 and the L2 probe unit run on `dv/tb`,
+because no unit testbench holds those units.
 The models of make test are compiled at `-O1`, which took 73% of the
 compile time of `-Os` on the ctx unit testbench and simulated as fast,
 while `-O0` simulated five times slower.
