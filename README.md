@@ -152,6 +152,10 @@ runs of the slowest directory first.
 | `dv/unit/sdn` | 160 s | 11 s | 150 s |
 | `dv/unit/lib` | 446 s | 2 s | 85 s |
 
+A later build of `dv/tree` alone on the current sources
+(`make test UNIT=dv/tree TEST=tree_smoke`, JOBS=4, load average 7 to 14)
+took 361 s, 90 s of it in Verilator, and 629 s of CPU time with its two runs.
+
 ## Measured results
 
 Measured by the single-instance top-level testbench, `make test UNIT=dv/tb`,
