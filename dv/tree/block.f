@@ -1,0 +1,8 @@
+// dkt_top is built once from this list, as a library that the four instances of tb_tree share
+
+-f rtl/dkt_top.f
+--output-split-cfuncs 3000
+
+// Bound monitors go below. The block is built without the testbench and without --timing, so
+// a monitor has no delays and reaches the testbench only through DPI-C imports, whose C side
+// is listed in files.f.
