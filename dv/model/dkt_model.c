@@ -1060,6 +1060,16 @@ void dkt_model_fence_answer(int fence, int64_t cycle) {
 
 int dkt_model_fence_count(void) { return model.fence_count; }
 
+bool dkt_model_fence_info(int fence, int *instance, dkt_request *req, int64_t *handshake, int64_t *answer) {
+  if (fence < 0 || fence >= model.fence_count) return false;
+  const fence_t *f = &model.fences[fence];
+  *instance = f->instance;
+  *req = f->req;
+  *handshake = f->handshake;
+  *answer = f->answer;
+  return true;
+}
+
 int dkt_model_uncovered(void) {
   int count = 0;
   for (uint32_t v = 1; v <= model.version; v++) count += model.tracked[v].fence_count == 0;

@@ -102,6 +102,7 @@ bool dkt_model_covers(const dkt_request *req, uint64_t addr, uint64_t value);
 int dkt_model_fence_issue(int instance, const dkt_request *req, int64_t cycle);
 void dkt_model_fence_answer(int fence, int64_t cycle);
 int dkt_model_fence_count(void);
+bool dkt_model_fence_info(int fence, int *instance, dkt_request *req, int64_t *handshake, int64_t *answer);
 int dkt_model_uncovered(void);
 int dkt_model_covering_fence(uint32_t version);
 int dkt_model_check(int instance, const dkt_request *req, int64_t accept, int64_t answer, const dkt_response *seen,

@@ -12,3 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*tb_top.sv" -match "*_tx_flit*"
 
 // The classes wait on the interface clock through a virtual interface, which lint does not follow.
 lint_off -rule UNUSEDSIGNAL -file "*tb_dut_if.sv" -match "*clk*"
+
+// The array monitors take whole port structs and pass on only the fields that the checks use.
+lint_off -rule UNUSEDSIGNAL -file "*tb_arrays_*_monitor.sv"

@@ -127,6 +127,9 @@ package tb_pkg;
     input longint cycle
   );
   import "DPI-C" function int dkt_dpi_fence_count();
+  import "DPI-C" function int tb_arrays_errors();
+  import "DPI-C" function void tb_arrays_report();
+  import "DPI-C" function void tb_arrays_limit(input int shown);
   import "DPI-C" function int dkt_dpi_target(
     input int index,
     output int space,

@@ -7,9 +7,17 @@ dv/tree/tb_tree_lint.vlt
 dv/model/dkt_model.c
 dv/model/dkt_model_dpi.c
 dv/model/test_model.c
+dv/tb/tb_arrays.c
 -CFLAGS -DDKT_MODEL_NO_MAIN
 dv/tb/tb_dut_if.sv
 dv/tb/tb_pkg.sv
 dv/tree/tb_link_if.sv
 dv/tree/tb_tree_pkg.sv
 dv/tree/tb_tree.sv
+dv/tb/tb_arrays_top_monitor.sv
+dv/tb/tb_arrays_ctx_monitor.sv
+dv/tb/tb_arrays_slice_monitor.sv
+dv/tb/tb_arrays_l1_monitor.sv
+dv/tb/tb_arrays_walk_monitor.sv
+dv/tb/tb_arrays_commit_monitor.sv
+dv/tb/tb_arrays_bank_monitor.sv

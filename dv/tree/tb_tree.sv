@@ -217,6 +217,7 @@ module tb_tree;
     // Every error line is shown, because a known issue is matched against all of them. A run
     // past the limit prints a line that no known issue lists, so it fails.
     tb_log::shown_limit = 10000;
+    tb_arrays_limit(10000);
 
     if (!$value$plusargs("test=%s", name)) name = "tree_smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -233,6 +234,8 @@ module tb_tree;
     test.run_tree(seed);
 
     env.report();
+    tb_arrays_report();
+    tb_log::errors += tb_arrays_errors();
     if (tb_log::errors != 0 || !test.completed) begin
       $fatal(1, "TEST FAILED with %0d errors (test %s seed %0d)", tb_log::errors, name, seed);
     end
