@@ -47,11 +47,12 @@ translation of the VMID dies, the VS leaf entries of that VMID as well. An
 address form covers only leaf entries whose page holds the fenced address,
 so the tests change non-leaf entries under context fences only.
 
-Because the design's arrays are not observed, the fill invariant is checked
-at the ports. After a fence covering a changed page has been answered, the
-next access must see the new tables, and the directed fence tests also
-require that it reads its leaf from memory, so an entry filled from a walk
-that started before the fence is found whether or not the tables changed.
+The fill invariant is checked at the ports and where the arrays are written
+(see Array writes below). After a fence covering a changed page has been
+answered, the next access must see the new tables, and the directed fence
+tests also require that it reads its leaf from memory, so an entry filled
+from a walk that started before the fence is found whether or not the tables
+changed.
 
 .. list-table::
    :header-rows: 1
@@ -290,6 +291,97 @@ that started before the fence is found whether or not the tables changed.
        in the L2, are then translated with V set, twelve requests of each page
        in a row, so that each L2-hit refill replaces the host entry of the
        address being looked up. Every answer must be the guest translation.
+
+Array writes
+------------
+
+Monitors bound into the array units report every write to a checker in C
+(``dv/tb/tb_arrays.c``), which compares it with the fences that the
+scoreboard has entered into the model at their handshake and answer. No
+array may hold a translation from a walk that started before a fence
+covering it took effect. Every violation prints an ``ERROR:`` line and counts
+as an error of the run. The same monitors are bound in ``dv/tb`` and
+``dv/tree`` and reach the checker only through DPI-C, never through
+hierarchical references or package variables, so they also work when dkt_top
+is verilated as a block of its own. Each monitor names itself by its
+hierarchical path, and the monitor bound into dkt_top gives the checker the
+instance id of its straps, so every write is checked against the fences of
+its own instance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Array
+     - Write seen at
+     - Live when
+   * - L1 entries
+     - ``fill_valid_i`` of dkt_l1_array
+     - always, because a slice refills only its current contexts with their
+       current epochs and clears the rest
+   * - L2 banks
+     - ``fill_valid_i`` of dkt_l2_bank with ``doomed`` clear
+     - the VS and context epochs of the fill equal the current ones
+   * - 1G array
+     - ``fill_valid_i`` of dkt_l2_huge with ``doomed`` clear
+     - as for the L2 banks
+   * - VS walk cache
+     - fill handshake at dkt_walk
+     - as for the L2 banks
+   * - G-TLB, G walk cache
+     - fill handshakes at dkt_walk
+     - the G epoch of the fill equals the current one
+
+An entry written with an epoch that has already moved is dead and never
+checked, which is how a context fence that advances the epoch kills fills
+still in flight. A fence handshaken in cycle t takes effect at the closing
+edge of cycle t+2. It counts as effective before a write in cycle w when
+t+2 < w and dkt_ctx reported it applied in cycle t+2 (``fence_status_valid_o``
+without ``fence_blocked_o``), or when its answer was accepted before w. A
+fence that met an epoch floor, and the apply of a broadcast fence in another
+instance, take effect at a cycle that the ports do not show, so only their
+answer bounds it.
+
+A walk is taken to have started before the fence when its walker was
+allocated (``start_valid_i`` and ``start_ready_o`` of dkt_walk) and made its
+last read in cycle t+2 or earlier. A read is an AR handshake whose ``id`` is
+the walker, or a VS walk cache or G-TLB request of the walker. The last read
+stands for the attempt, because a walker that a fence poisons starts again
+from its root after the fence, and a walk that the walk caches serve in full
+reads no memory at all. An L2 fill is tied to its walker when the L2 fill
+register takes it, since it may wait there for its bank. The walker of a
+walk-cache or L2 fill is the one that dkt_walk_commit shows busy. An L1
+refill counts as started at the latest L2 lookup handshake of its slice on
+the same page. A slot reached by a fence looks up again, and a refill can
+still wait in the fill register of the slots after its slot has been freed.
+
+The fence decides which entries it covers, by its own operands against the
+raw context key (V, VMID, ASID and VS mode) that the walker or the slice's
+context resolve gave for the entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Fence
+     - Covers
+   * - hfence.gvma
+     - Every combined entry (L1, L2, 1G) and every VS walk cache entry of the
+       VMID (every VMID with rs2 x0) when rs1 is x0, and every combined entry
+       when rs1 names a page. G-TLB entries whose leaf holds the page, or all
+       of the VMID with rs1 x0. G walk cache entries with rs1 x0 only.
+   * - hfence.vvma, sfence.vma with V set
+     - Combined entries of the current VMID (guest contexts) whose VS leaf
+       holds the page (with rs1 x0 every page). With an ASID, only non-global
+       entries of that ASID in contexts with an active VS stage. VS walk
+       cache entries with rs1 and rs2 x0 only.
+   * - sfence.vma with V clear
+     - The same for host contexts.
+
+Entries of a bare VS stage are matched at their own combined size, and
+walk-cache entries are not covered by address or ASID fences, because
+those order leaf changes only and a walk-cache entry may come from a global
+table. The coverage is therefore never wider than the interface's.
 
 Random traffic
 --------------

@@ -9,7 +9,7 @@
 extern "C" {
 #endif
 
-enum { MAX_INSTANCES = 8, NUM_WALKERS = 16, CTX_ENTRIES = 128, MAX_SLICES = 8, SLOTS = 8 };
+enum { MAX_INSTANCES = 8, NUM_WALKERS = 16, CTX_ENTRIES = 128, MAX_SLICES = 8, LOOKUPS = 256 };
 enum { HELD_FILLS = 8, VPN_BITS = 38 };
 enum { KIND_L1 = 0, KIND_L2 = 1, KIND_HUGE = 2, KIND_VSWC = 3, KIND_GTLB = 4, KIND_GWC = 5 };
 enum { STATUS_UNKNOWN = 0, STATUS_APPLIED = 1, STATUS_BLOCKED = 2 };
@@ -44,6 +44,7 @@ typedef struct {
 
 typedef struct {
   bool valid;
+  int slot;
   uint64_t vpn;
   int64_t cycle;
 } lookup_t;
@@ -51,7 +52,8 @@ typedef struct {
 typedef struct {
   char *path;
   context_t pending;
-  lookup_t slots[SLOTS];
+  lookup_t lookups[LOOKUPS];
+  int next;
 } slice_t;
 
 typedef struct {
@@ -124,7 +126,8 @@ static void clear_instance(instance_t *inst) {
   inst->committing = -1;
   inst->held_next = 0;
   for (int s = 0; s < inst->slice_count; s++) {
-    memset(inst->slices[s].slots, 0, sizeof(inst->slices[s].slots));
+    memset(inst->slices[s].lookups, 0, sizeof(inst->slices[s].lookups));
+    inst->slices[s].next = 0;
     memset(&inst->slices[s].pending, 0, sizeof(context_t));
   }
 }
@@ -335,33 +338,45 @@ void tb_arrays_resolve_bind(int unit, int ctx_idx) {
 
 void tb_arrays_lookup(int unit, long long cycle, int slot, long long vpn) {
   slice_t *slice = slice_of(unit, true, cycle);
-  if (!slice || slot < 0 || slot >= SLOTS) return;
-  slice->slots[slot].valid = true;
-  slice->slots[slot].vpn = (uint64_t)vpn;
-  slice->slots[slot].cycle = cycle;
+  if (!slice) return;
+  lookup_t *l = &slice->lookups[slice->next];
+  slice->next = (slice->next + 1) % LOOKUPS;
+  l->valid = true;
+  l->slot = slot;
+  l->vpn = (uint64_t)vpn;
+  l->cycle = cycle;
 }
 
-// an L1 refill comes from the latest lookup of a slot on its page
+// A refill waits in the slots' fill register, where it can outlive its slot, so it is tied to
+// the latest lookup of its page in the slice. A later lookup than its own only delays the start.
 void tb_arrays_l1_fill(int unit, long long cycle, long long stamp, int ctx_idx, long long vpn, int size, int vs_size,
                        int global) {
   slice_t *slice = slice_of(unit, false, stamp);
   if (!slice) return;
   instance_t *inst = &instances[units[unit].instance];
   int64_t started = -1;
-  for (int s = 0; s < SLOTS; s++)
-    if (slice->slots[s].valid && same_page(slice->slots[s].vpn, (uint64_t)vpn, size) && slice->slots[s].cycle > started)
-      started = slice->slots[s].cycle;
+  int slot = -1;
+  for (int k = 0; k < LOOKUPS; k++) {
+    const lookup_t *l = &slice->lookups[k];
+    if (l->valid && l->cycle < cycle && l->cycle > started && same_page(l->vpn, (uint64_t)vpn, size)) {
+      started = l->cycle;
+      slot = l->slot;
+    }
+  }
   const context_t *context = ctx_idx >= 0 && ctx_idx < CTX_ENTRIES ? &inst->contexts[ctx_idx] : NULL;
   if (started < 0 || !context || !context->known) {
     char text[256];
-    snprintf(text, sizeof(text), "instance %d L1 refill of page %llx in cycle %lld has no lookup or no context %d",
-             units[unit].instance, (unsigned long long)vpn, cycle, ctx_idx);
+    snprintf(text, sizeof(text), "instance %d L1 refill of page %llx in cycle %lld: %s", units[unit].instance,
+             (unsigned long long)vpn, cycle,
+             started < 0 ? "no lookup of the page in the slice" : "the context of the refill was never resolved");
     error_line(stamp, text);
     return;
   }
   entry_t e = {KIND_L1, *context, global != 0, (uint64_t)vpn, size, vs_size};
   live_writes[KIND_L1]++;
-  check(units[unit].instance, &e, started, cycle, stamp, "a lookup handshaken in cycle");
+  char origin[64];
+  snprintf(origin, sizeof(origin), "the lookup of slot %d handshaken in cycle", slot);
+  check(units[unit].instance, &e, started, cycle, stamp, origin);
 }
 
 // walkers

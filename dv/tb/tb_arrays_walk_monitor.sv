@@ -1,4 +1,4 @@
-// walker starts, page-table reads and the fills that leave dkt_walk
+// walker starts, page-table reads, walk-cache lookups and the fills that leave dkt_walk
 module tb_arrays_walk_monitor
   import dkt_pkg::*;
 (
@@ -12,6 +12,12 @@ module tb_arrays_walk_monitor
   input logic        ar_valid,
   input logic        ar_ready,
   input axi_ar_t     ar,
+  input logic        vswc_req_valid,
+  input logic        vswc_req_ready,
+  input vswc_req_t   vswc_req,
+  input logic        gtlb_req_valid,
+  input logic        gtlb_req_ready,
+  input gtlb_req_t   gtlb_req,
   input logic        vswc_fill_valid,
   input logic        vswc_fill_ready,
   input vswc_fill_t  vswc_fill,
@@ -87,6 +93,8 @@ module tb_arrays_walk_monitor
                              int'(ctx_read_key.vs_atp.mode), int'(ctx_read_key.vs_atp.id),
                              int'(ctx_read_key.g_atp.id[VMID_W-1:0]));
       if (ar_valid && ar_ready) tb_arrays_walk_read(unit, cycle, int'(ar.id));
+      if (vswc_req_valid && vswc_req_ready) tb_arrays_walk_read(unit, cycle, int'(vswc_req.walker));
+      if (gtlb_req_valid && gtlb_req_ready) tb_arrays_walk_read(unit, cycle, int'(gtlb_req.walker));
       if (vswc_fill_valid && vswc_fill_ready)
         tb_arrays_wc_fill(unit, cycle, longint'($time), KIND_VSWC, longint'(vswc_fill.vpn),
                           int'(SIZE_4K), int'(vswc_live));
@@ -116,6 +124,12 @@ bind dkt_walk tb_arrays_walk_monitor u_tb_arrays_walk (
   .ar_valid       (ar_valid_o),
   .ar_ready       (ar_ready_i),
   .ar             (ar_o),
+  .vswc_req_valid (vswc_req_valid_o),
+  .vswc_req_ready (vswc_req_ready_i),
+  .vswc_req       (vswc_req_o),
+  .gtlb_req_valid (gtlb_req_valid_o),
+  .gtlb_req_ready (gtlb_req_ready_i),
+  .gtlb_req       (gtlb_req_o),
   .vswc_fill_valid(vswc_fill_valid_o),
   .vswc_fill_ready(vswc_fill_ready_i),
   .vswc_fill      (vswc_fill_o),
