@@ -383,6 +383,90 @@ walk-cache entries are not covered by address or ASID fences, because
 those order leaf changes only and a walk-cache entry may come from a global
 table. The coverage is therefore never wider than the interface's.
 
+Results
+~~~~~~~
+
+Every run below passed with no violation. The counts are the writes of live
+entries that the check compared with the fences, summed over the runs. The
+single-instance runs come from one ``make test UNIT=dv/tb`` build, the tree
+runs from one ``make test UNIT=dv/tree`` build, with the simulator started on
+the seeds and plusargs of each tests file line. fence_fill_race and
+fence_fill_wait ran before walk-cache lookups counted as reads of a walk,
+when the check flagged more, and found no violation either.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - L1
+     - L2 banks
+     - 1G array
+     - VS walk cache
+     - G-TLB
+     - G walk cache
+   * - fence_fill_race, seeds 1 to 8
+     - 3,243
+     - 3,117
+     - 0
+     - 7,785
+     - 2,496
+     - 2,381
+   * - fence_fill_wait, seeds 1 and 2
+     - 150,358
+     - 4,262
+     - 0
+     - 5,230
+     - 1,538
+     - 1,325
+   * - fence_random, seed 1
+     - 1,786
+     - 10,561
+     - 1,348
+     - 14,272
+     - 10,873
+     - 7,672
+   * - fence_burst, seed 1
+     - 202,453
+     - 1,174
+     - 0
+     - 4,564
+     - 1,563
+     - 1,154
+   * - epoch_wrap, seed 1
+     - 210,116
+     - 10,063
+     - 0
+     - 31,179
+     - 5,290
+     - 4,449
+   * - bank_storm, seed 1
+     - 12,118
+     - 20,102
+     - 0
+     - 7,098
+     - 11,386
+     - 4,436
+   * - random, seed 1 (200,000 requests)
+     - 27,127
+     - 1,604
+     - 218
+     - 2,096
+     - 1,611
+     - 1,104
+   * - dv/tree bcast_fill_race, seed 1
+     - 872
+     - 470
+     - 0
+     - 1,833
+     - 1,562
+     - 442
+
+With mutant M27 applied (``scripts/run_mutants --only M27``), fence_fill_wait
+seed 2 fails on two array-check errors, each an L2 bank write of a fill whose
+page an hfence.vvma with rs2 x0 had probed while the fill waited in the L2
+fill register. Seed 1 passes, and no other check of the test sees the
+written fill.
+
 Random traffic
 --------------
 
