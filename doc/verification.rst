@@ -390,9 +390,10 @@ Every run below passed with no violation. The counts are the writes of live
 entries that the check compared with the fences, summed over the runs. The
 single-instance runs come from one ``make test UNIT=dv/tb`` build, the tree
 runs from one ``make test UNIT=dv/tree`` build, with the simulator started on
-the seeds and plusargs of each tests file line. fence_fill_race and
-fence_fill_wait ran before walk-cache lookups counted as reads of a walk,
-when the check flagged more, and found no violation either.
+the seeds and plusargs of each tests file line. fence_fill_race,
+fence_fill_wait and the tree runs were made before walk-cache lookups
+counted as reads of a walk, when the check flagged more, and found no
+violation either.
 
 .. list-table::
    :header-rows: 1
@@ -460,6 +461,13 @@ when the check flagged more, and found no violation either.
      - 1,833
      - 1,562
      - 442
+   * - dv/tree bcast_random, seed 1
+     - 4,284
+     - 6,211
+     - 0
+     - 14,621
+     - 10,062
+     - 5,329
 
 With mutant M27 applied (``scripts/run_mutants --only M27``), fence_fill_wait
 seed 2 fails on two array-check errors, each an L2 bank write of a fill whose
