@@ -244,8 +244,8 @@ static bool same_page(uint64_t a, uint64_t b, int size) {
   return (a & mask) == (b & mask);
 }
 
-// the fence covers the entry as the fence table of the interface specification states; where
-// it leaves room (non-leaf walk-cache entries under address or asid fences) the entry is not covered
+// Address and asid fences order leaf changes only, and a walk-cache entry may come from a global
+// table, so those fences are taken not to cover walk-cache entries.
 static bool covers(const dkt_request *req, const entry_t *e) {
   const context_t *c = &e->context;
   int op = req->op == OP_SFENCE_VMA && req->virt ? OP_HFENCE_VVMA : req->op;
