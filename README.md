@@ -187,7 +187,7 @@ still fails.
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
 | Cycle-3 set address of the L2 banks | `make synth` gives -95.6 ps (206 endpoints) on the path from a front hold flop through the bank hash and the bank arbitration to the set address, before placement and with two gates of 17 and 18 loads unbuffered (see the measured results). Moving the valid snapshot read to cycle 4 was the first attempt. The second, a front that keeps its per-bank requests in flops, a set chosen by an AND-OR on the one-hot grant and one address gate per way RAM, reached +456.9 ps and +529.6 ps in unit runs of dkt_l2_bank and dkt_l2_front, but its new assertion that an ungranted bank request stays requested failed on `epoch_wrap` seed 102 with the cause not found, so it was not kept. |
 | Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. No layout has been run, and no gate-level check of the netlist in Icarus. |
-| Mutants | 29 of the 30 rows are enabled, and M16 and M17 are the two waived rows. eqy proves M16 equivalent with the context tables and cores cut to 4 VMID entries, 8 context entries and 2 cores (`dv/mutants/M16.result`, written by `dv/mutants/prove_equivalent`). M17 keeps its written reason. Its eqy set-up with 2 miss slots per slice (`dv/mutants/M17.eqy`) proved every partition except those that read the slot state, where pdr found counterexamples that cut the slot state from the signals that write `from_walk_q`, and the run with those signals left unmatched has not been completed. M12 is killed by `fence_inner_page`, where the fencing core keeps the old translation of a 4K or 64K combined entry under a VS 2M or 1G leaf after an hfence.vvma with an ASID at another page of the leaf. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M19 is believed equivalent but is not enabled. Its eqy run at four walkers proves every partition it reaches, but the full run takes more than an hour on a loaded machine and has not been run to the end. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
+| Mutants | 29 of the 30 rows are enabled, and M16 and M17 are the two waived rows. eqy proves M16 equivalent with the context tables and cores cut to 4 VMID entries, 8 context entries and 2 cores, and M17 with 2 miss slots per slice, where pdr closes the 70 partitions that hold the slot state (`dv/mutants/M16.result` and `M17.result`, written by `dv/mutants/prove_equivalent`). M12 is killed by `fence_inner_page`, where the fencing core keeps the old translation of a 4K or 64K combined entry under a VS 2M or 1G leaf after an hfence.vvma with an ASID at another page of the leaf. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M19 is believed equivalent but is not enabled. Its eqy run at four walkers proves every partition it reaches, but the full run takes more than an hour on a loaded machine and has not been run to the end. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
