@@ -51,11 +51,12 @@ translation of the VMID dies, the VS leaf entries of that VMID as well. An
 address form covers only leaf entries whose page holds the fenced address,
 so the tests change non-leaf entries under context fences only.
 
-Because the design's arrays are not observed, the fill invariant is checked
-at the ports. After a fence covering a changed page has been answered, the
-next access must see the new tables, and the directed fence tests also
-require that it reads its leaf from memory, so an entry filled from a walk
-that started before the fence is found whether or not the tables changed.
+The fill invariant is checked at the ports and where the arrays are written
+(see Array writes below). After a fence covering a changed page has been
+answered, the next access must see the new tables, and the directed fence
+tests also require that it reads its leaf from memory, so an entry filled
+from a walk that started before the fence is found whether or not the tables
+changed.
 
 .. list-table::
    :header-rows: 1
@@ -305,6 +306,189 @@ that started before the fence is found whether or not the tables changed.
        in the L2, are then translated with V set, twelve requests of each page
        in a row, so that each L2-hit refill replaces the host entry of the
        address being looked up. Every answer must be the guest translation.
+
+Array writes
+------------
+
+Monitors bound into the array units report every write to a checker in C
+(``dv/tb/tb_arrays.c``), which compares it with the fences that the
+scoreboard has entered into the model at their handshake and answer. No
+array may hold a translation from a walk that started before a fence
+covering it took effect. Every violation prints an ``ERROR:`` line and counts
+as an error of the run. The same monitors are bound in ``dv/tb`` and
+``dv/tree`` and reach the checker only through DPI-C, never through
+hierarchical references or package variables, so they also work when dkt_top
+is verilated as a block of its own. Each monitor names itself by its
+hierarchical path, and the monitor bound into dkt_top gives the checker the
+instance id of its straps, so every write is checked against the fences of
+its own instance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Array
+     - Write seen at
+     - Live when
+   * - L1 entries
+     - ``fill_valid_i`` of dkt_l1_array
+     - always, because a slice refills only its current contexts with their
+       current epochs and clears the rest
+   * - L2 banks
+     - ``fill_valid_i`` of dkt_l2_bank with ``doomed`` clear
+     - the VS and context epochs of the fill equal the current ones
+   * - 1G array
+     - ``fill_valid_i`` of dkt_l2_huge with ``doomed`` clear
+     - as for the L2 banks
+   * - VS walk cache
+     - fill handshake at dkt_walk
+     - as for the L2 banks
+   * - G-TLB, G walk cache
+     - fill handshakes at dkt_walk
+     - the G epoch of the fill equals the current one
+
+An entry written with an epoch that has already moved is dead and never
+checked, which is how a context fence that advances the epoch kills fills
+still in flight. A fence handshaken in cycle t takes effect at the closing
+edge of cycle t+2. It counts as effective before a write in cycle w when
+t+2 < w and dkt_ctx reported it applied in cycle t+2 (``fence_status_valid_o``
+without ``fence_blocked_o``), or when its answer was accepted before w. A
+fence that met an epoch floor, and the apply of a broadcast fence in another
+instance, take effect at a cycle that the ports do not show, so only their
+answer bounds it.
+
+A walk is taken to have started before the fence when its walker was
+allocated (``start_valid_i`` and ``start_ready_o`` of dkt_walk) and made its
+last read in cycle t+2 or earlier. A read is an AR handshake whose ``id`` is
+the walker, or a VS walk cache or G-TLB request of the walker. The last read
+stands for the attempt, because a walker that a fence poisons starts again
+from its root after the fence, and a walk that the walk caches serve in full
+reads no memory at all. An L2 fill is tied to its walker when the L2 fill
+register takes it, since it may wait there for its bank. The walker of a
+walk-cache or L2 fill is the one that dkt_walk_commit shows busy. An L1
+refill counts as started at the latest L2 lookup handshake of its slice on
+the same page. A slot reached by a fence looks up again, and a refill can
+still wait in the fill register of the slots after its slot has been freed.
+
+The fence decides which entries it covers, by its own operands against the
+raw context key (V, VMID, ASID and VS mode) that the walker or the slice's
+context resolve gave for the entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Fence
+     - Covers
+   * - hfence.gvma
+     - Every combined entry (L1, L2, 1G) and every VS walk cache entry of the
+       VMID (every VMID with rs2 x0) when rs1 is x0, and every combined entry
+       when rs1 names a page. G-TLB entries whose leaf holds the page, or all
+       of the VMID with rs1 x0. G walk cache entries with rs1 x0 only.
+   * - hfence.vvma, sfence.vma with V set
+     - Combined entries of the current VMID (guest contexts) whose VS leaf
+       holds the page (with rs1 x0 every page). With an ASID, only non-global
+       entries of that ASID in contexts with an active VS stage. VS walk
+       cache entries with rs1 and rs2 x0 only.
+   * - sfence.vma with V clear
+     - The same for host contexts.
+
+Entries of a bare VS stage are matched at their own combined size, and
+walk-cache entries are not covered by address or ASID fences, because
+those order leaf changes only and a walk-cache entry may come from a global
+table. The coverage is therefore never wider than the interface's.
+
+Results
+~~~~~~~
+
+Every run below passed with no violation. The counts are the writes of live
+entries that the check compared with the fences, summed over the runs. The
+single-instance runs come from one ``make test UNIT=dv/tb`` build, the tree
+runs from one ``make test UNIT=dv/tree`` build, with the simulator started on
+the seeds and plusargs of each tests file line. fence_fill_race,
+fence_fill_wait and the tree runs were made before walk-cache lookups
+counted as reads of a walk, when the check flagged more, and found no
+violation either.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - L1
+     - L2 banks
+     - 1G array
+     - VS walk cache
+     - G-TLB
+     - G walk cache
+   * - fence_fill_race, seeds 1 to 8
+     - 3,243
+     - 3,117
+     - 0
+     - 7,785
+     - 2,496
+     - 2,381
+   * - fence_fill_wait, seeds 1 and 2
+     - 150,358
+     - 4,262
+     - 0
+     - 5,230
+     - 1,538
+     - 1,325
+   * - fence_random, seed 1
+     - 1,786
+     - 10,561
+     - 1,348
+     - 14,272
+     - 10,873
+     - 7,672
+   * - fence_burst, seed 1
+     - 202,453
+     - 1,174
+     - 0
+     - 4,564
+     - 1,563
+     - 1,154
+   * - epoch_wrap, seed 1
+     - 210,116
+     - 10,063
+     - 0
+     - 31,179
+     - 5,290
+     - 4,449
+   * - bank_storm, seed 1
+     - 12,118
+     - 20,102
+     - 0
+     - 7,098
+     - 11,386
+     - 4,436
+   * - random, seed 1 (200,000 requests)
+     - 27,127
+     - 1,604
+     - 218
+     - 2,096
+     - 1,611
+     - 1,104
+   * - dv/tree bcast_fill_race, seed 1
+     - 872
+     - 470
+     - 0
+     - 1,833
+     - 1,562
+     - 442
+   * - dv/tree bcast_random, seed 1
+     - 4,284
+     - 6,211
+     - 0
+     - 14,621
+     - 10,062
+     - 5,329
+
+With mutant M27 applied (``scripts/run_mutants --only M27``), fence_fill_wait
+seed 2 fails on two array-check errors, each an L2 bank write of a fill whose
+page an hfence.vvma with rs2 x0 had probed while the fill waited in the L2
+fill register. Seed 1 passes, and no other check of the test sees the
+written fill.
 
 Random traffic
 --------------

@@ -6,3 +6,10 @@
 // Bound monitors go below. The block is built without the testbench and without --timing, so
 // a monitor has no delays and reaches the testbench only through DPI-C imports, whose C side
 // is listed in files.f.
+dv/tb/tb_arrays_top_monitor.sv
+dv/tb/tb_arrays_ctx_monitor.sv
+dv/tb/tb_arrays_slice_monitor.sv
+dv/tb/tb_arrays_l1_monitor.sv
+dv/tb/tb_arrays_walk_monitor.sv
+dv/tb/tb_arrays_commit_monitor.sv
+dv/tb/tb_arrays_bank_monitor.sv

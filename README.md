@@ -367,7 +367,7 @@ still fails.
 | Layout of the whole block | The reduced block is about 250,000 cells, so it is laid out unit by unit (see reduced sizes), and the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. |
 | Gate-level smoke | The Verilator build of `dv/tb` on the 317,002-cell netlist with the ASAP7 cell models ran for over an hour on a shared machine without finishing, so `make gate` has not yet given the netlist smoke figure. Its other steps pass. |
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
-| Mutants | 28 of the 30 rows are enabled, two of them waived as equivalent (M16, M17). M12 is killed by `fence_inner_page`, where the fencing core keeps the old translation of a 4K or 64K combined entry under a VS 2M or 1G leaf after an hfence.vvma with an ASID at another page of the leaf. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is not enabled. `fence_fill_wait` killed it only through the FillHeld assumption of dkt_l2, and once that assumption allowed a poisoned walker to withdraw its waiting fill, the mutant survives both seeds (`scripts/run_mutants --only M27`), so no test shows the written fill as a wrong answer. M19 is believed equivalent, and the eqy partitions that read its changed line are proved (`dv/mutants/M19.result`), but the full proof has not been run to the end, so it is not enabled. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
+| Mutants | 29 of the 30 rows are enabled, and M16 and M17 are the two waived rows. eqy proves M16 equivalent with the context tables and cores cut to 4 VMID entries, 8 context entries and 2 cores, and M17 with 2 miss slots per slice, where pdr closes the 70 partitions that hold the slot state (`dv/mutants/M16.result` and `M17.result`, written by `dv/mutants/prove_equivalent`). M12 is killed by `fence_inner_page`, where the fencing core keeps the old translation of a 4K or 64K combined entry under a VS 2M or 1G leaf after an hfence.vvma with an ASID at another page of the leaf. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M19 is believed equivalent but is not enabled. Its eqy run at four walkers proves every partition it reaches, but the full run takes more than an hour on a loaded machine and has not been run to the end. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
 | L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. `fence_probe_guard` fences a page while two cores look it up and finds no stale answer, but in its runs no lookup made after the probe was issued reached the bank before the probe (the longest probe wait is 13 cycles), so the suppression itself is not shown at the ports. |
