@@ -300,11 +300,15 @@ module dkt_l2_bank
   // One ram per way, so a fill writes exactly one of them. Each way ram has its own address and
   // enable gates, because one gate driving all sixteen macro tiles is too slow.
   for (genvar way = 0; way < L2_WAYS; way++) begin : g_way
+    logic ram_write;
     l2_set_t ram_set;
+
+    // only the written way sees its write enable, the others are idle in that cycle
+    assign ram_write = write_commit && fill_way_q == l2_way_t'(way);
 
     dkt_l2_ram_port u_port (
       .read_i      (ram_read),
-      .write_i     (write_commit && fill_way_q == l2_way_t'(way)),
+      .write_i     (ram_write),
       .lookup_set_i(lookup_set),
       .other_set_i (other_gated),
       .enable_o    (ram_enable[way]),
@@ -317,7 +321,7 @@ module dkt_l2_bank
     ) u_ram (
       .clk_i  (clk_i),
       .en_i   (ram_enable[way]),
-      .we_i   (write_owns),
+      .we_i   (ram_write),
       .addr_i (ram_set),
       .wdata_i(fill_entry_q),
       .rdata_o(ram_rdata[way])
