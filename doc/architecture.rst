@@ -146,7 +146,14 @@ Commits (dkt_walk to dkt_l2, dkt_vswc, dkt_gtlb)
    The L2 fill register stores the fill's bank and 1G flag when it accepts
    the fill, so ``fill_ready`` and the fill note follow flops and the banks'
    idle bits, not the bank hash. The note goes on to the floor check of
-   dkt_ctx, whose kill output reaches dkt_vswc in the same cycle.
+   dkt_ctx, whose kill output reaches dkt_vswc in the same cycle. The walk
+   caches compare a lookup with every valid entry, including those that the
+   kill or probe of that cycle clears, and the kill and probe then only gate
+   the hit at the response register. Every match belongs to the lookup's own
+   context (its VMID in the G walk cache), so a kill clears all matches or
+   none, and a probe that clears the deepest match clears every shallower
+   one, because the level masks are nested. The answer is the same as if
+   the cleared entries had been left out of the compare.
 
 Fill notes (dkt_l2, dkt_gtlb to dkt_ctx)
    A fill accepted by an SRAM array sets the size-present bit and the used
@@ -246,7 +253,9 @@ limit only while it is requested. Only the presence of a lookup and the grant
 arrive late. The set of the granted lookup is selected by an AND-OR on the
 one-hot grant, and each way RAM has its own address and enable gates
 (``dkt_l2_ram_port``), kept as separate module instances so that synthesis
-cannot merge them into one gate driving all sixteen macro tiles.
+cannot merge them into one gate driving all sixteen macro tiles. The write
+enable of a way RAM is that way's own write, since the other ways are idle
+in a write cycle.
 
 A context switch adds the resolve, which answers three cycles after its
 handshake when no eviction is needed. Each L1 entry records the V bit of the

@@ -29,6 +29,10 @@ module dkt_gwc
   logic [WC_LEVELS-1:0][GWC_ENTRIES-1:0] level_match;
   logic [GWC_ENTRIES-1:0] same_key;
   logic [EPOCH_W-1:0] search_epoch;
+  logic array_hit;
+  logic [1:0] array_level;
+  logic search_killed;
+  logic search_probed;
 
   logic unused_inputs;
   logic fill_fenced;
@@ -60,7 +64,7 @@ module dkt_gwc
                      && ((gppn ^ fill_i.gppn) & level_mask(fill_i.level)) == '0;
 
       for (int index = 0; index < WC_LEVELS; index++) begin
-        level_match[index][entry] = valid[entry] && !cleared[entry] && level == 2'(index)
+        level_match[index][entry] = valid[entry] && level == 2'(index)
                                  && vmid_idx == search_vmid_i
                                  && entries[entry].g_epoch == search_epoch
                                  && ((gppn ^ search_gppn_i) & level_mask(level)) == '0;
@@ -77,14 +81,23 @@ module dkt_gwc
     .valid_o        (valid),
     .entry_o        (entries),
     .level_match_i  (level_match),
-    .hit_o          (search_o.hit),
-    .hit_level_o    (search_o.level),
+    .hit_o          (array_hit),
+    .hit_level_o    (array_level),
     .hit_table_ppn_o(search_o.table_ppn),
     .clear_i        (cleared),
     .fill_write_i   (fill_write),
     .fill_entry_i   (fill_entry),
     .same_key_i     (same_key)
   );
+
+  // An entry cleared at this edge is already gone for the search. Every match belongs to the
+  // searched vmid, and probe masks are nested by level, so the late kill and probe only gate
+  // the hit of the deepest match, as in dkt_vswc.
+  assign search_killed = kill_i.valid && kill_i.g_stage && kill_i.vmid_mask[search_vmid_i];
+  assign search_probed = gpa_probe_i.valid && gpa_probe_i.vmid_mask[search_vmid_i]
+                      && ((search_gppn_i ^ gpa_probe_i.gppn) & level_mask(array_level)) == '0;
+  assign search_o.hit = array_hit && !search_killed && !search_probed;
+  assign search_o.level = search_o.hit ? array_level : '0;
 
   // fill
   assign fill_fenced = fill_drop_i

@@ -32,9 +32,12 @@ module dkt_vswc
   logic [WC_LEVELS-1:0][VSWC_ENTRIES-1:0] level_match;
   logic [VSWC_ENTRIES-1:0] same_key;
   tlb_epoch_t lookup_epoch;
+  logic lookup_killed;
+  logic lookup_probed;
 
   // lookup result
   logic hit;
+  logic hit_kept;
   logic [1:0] hit_level;
   logic [PPN_W-1:0] hit_table_ppn;
   logic resp_valid_q;
@@ -85,8 +88,7 @@ module dkt_vswc
       cleared[entry] = kill_i.valid && (kill_i.vmid_mask[vmid_idx] || kill_i.ctx_mask[ctx_idx])
                     || va_probe_i.valid && owner && on_path;
 
-      // an entry cleared at this edge is already gone for the lookup
-      match[entry] = valid[entry] && !cleared[entry]
+      match[entry] = valid[entry]
                   && vmid_idx == req_i.vmid_idx && ctx_idx == req_i.ctx_idx
                   && entries[entry].epoch == lookup_epoch
                   && ((vpn ^ req_i.vpn) & level_mask(level)) == '0;
@@ -119,6 +121,17 @@ module dkt_vswc
     .same_key_i     (same_key)
   );
 
+  // An entry cleared at this edge is already gone for the lookup. Every entry that matches
+  // belongs to the request's own context, so a kill clears all of them or none. Address probe
+  // masks are nested by level, so a probe that clears the deepest match clears every shallower
+  // one too. The late kill and probe therefore only gate the hit at the register.
+  assign lookup_killed = kill_i.valid
+                      && (kill_i.vmid_mask[req_i.vmid_idx] || kill_i.ctx_mask[req_i.ctx_idx]);
+  assign lookup_probed = va_probe_i.valid
+                      && (va_probe_i.vmid_mask[req_i.vmid_idx] || va_probe_i.ctx_mask[req_i.ctx_idx])
+                      && ((req_i.vpn ^ va_probe_i.vpn) & level_mask(hit_level)) == '0;
+  assign hit_kept = hit && !lookup_killed && !lookup_probed;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resp_valid_q <= 1'b0;
@@ -127,8 +140,8 @@ module dkt_vswc
       resp_valid_q <= req_valid_i && req_ready_o;
       if (req_valid_i && req_ready_o) begin
         resp_q.walker <= req_i.walker;
-        resp_q.hit <= hit;
-        resp_q.level <= hit ? hit_level : '0;
+        resp_q.hit <= hit_kept;
+        resp_q.level <= hit_kept ? hit_level : '0;
         resp_q.table_ppn <= hit_table_ppn;
       end
     end

@@ -180,19 +180,33 @@ The cycle-3 path has been reworked since that run. The front places a new
 lookup from the slice's request register and keeps a held lookup's bank
 requests in flops, a bank decodes the owner of the cycle from flops and
 selects the granted set by an AND-OR on the one-hot grant, and each way RAM
-has its own address and enable gates. The reworked units were synthesized
-and timed alone with the same flow, SDC and timing script, with
-`DESIGN_NAME` set to the unit. Every port of a unit run carries the SDC's
-delay of 30% of the period, so a path from an input of the unit starts
-780 ps late. The whole block has not been timed with this RTL.
+has its own address, enable and write-enable gates. The walk caches no longer
+take the entries cleared by a kill or probe out of their compare, and the
+kill and probe only gate the hit at the response register. The reworked
+units were synthesized and timed alone with the same flow, SDC and timing
+script, with `DESIGN_NAME` set to the unit. Every port of a unit run carries
+the SDC's delay of 30% of the period, so a path from an input of the unit
+starts 780 ps late. The whole block has not been timed with this RTL.
 
-| Unit run | Cells | Worst setup slack | Worst path | RAM address pins |
-|---|---|---|---|---|
-| dkt_l2_front | 35,276 | +544.1 ps | `req_i` through the epoch read to `lookup_o` | no RAM |
-| dkt_l2_bank | 57,635 | +396.1 ps | `scrub_valid_i` through the fill write enable (19 loads) to the replacement bits | +1,101.2 ps (address), +493.2 ps (enable) |
+| Unit run | Cells | Worst setup slack | Worst path |
+|---|---|---|---|
+| dkt_l2_front | 35,276 | +544.1 ps | `req_i` through the epoch read to `lookup_o` |
+| dkt_l2_bank | 57,395 | +633.9 ps | `ring_i` through the bank arbitration to `lookup_grant_o` |
+| dkt_vswc | 115,924 | +513.1 ps | `req_i` through the compare to the response register |
+| dkt_gtlb | 60,534 | +416.0 ps | `req_i` to `scrub_ready_o` |
 
-The front needs 326 ps from `req_i` to `lookup_valid_o`, and the bank 619 ps
-from `lookup_valid_i` to the RAM address pins.
+The cycle-3 path crosses the front and a bank. The front needs 326 ps from
+`req_i` to `lookup_valid_o`, and the bank 582 ps from `lookup_valid_i` to
+the RAM address pins, where the worst address pin has +1,137.9 ps, the
+enable +1,172.0 ps and the write enable +1,241.1 ps. The kill from dkt_ctx
+reaches a walk-cache response register in far fewer gates than before.
+
+| Path in a unit run | Before | After |
+|---|---|---|
+| dkt_vswc, `kill_i.valid` to the response register | 894 ps (+841.2 ps) | 148 ps (+1,585.3 ps) |
+| dkt_vswc, `va_probe_i.valid` to the response register | 1,042 ps (+693.1 ps) | 331 ps (+1,425.0 ps) |
+| dkt_gtlb, `kill_i.valid` to the response register | 858 ps (+900.1 ps) | 375 ps (+1,361.8 ps) |
+| dkt_gtlb, `gpa_probe_i.valid` to the response register | 894 ps (+841.2 ps) | 346 ps (+1,389.0 ps) |
 
 ## Known issues
 
