@@ -1,6 +1,7 @@
 // dkt_top is built once from this list, as a library that the four instances of tb_tree share
 
 -f rtl/dkt_top.f
+dv/tb/tb_lint.vlt
 --output-split-cfuncs 3000
 
 // Bound monitors go below. The block is built without the testbench and without --timing, so
