@@ -33,6 +33,7 @@ module dkt_gwc
   logic [1:0] array_level;
   logic search_killed;
   logic search_probed;
+  logic search_hit;
 
   logic unused_inputs;
   logic fill_fenced;
@@ -96,8 +97,9 @@ module dkt_gwc
   assign search_killed = kill_i.valid && kill_i.g_stage && kill_i.vmid_mask[search_vmid_i];
   assign search_probed = gpa_probe_i.valid && gpa_probe_i.vmid_mask[search_vmid_i]
                       && ((search_gppn_i ^ gpa_probe_i.gppn) & level_mask(array_level)) == '0;
-  assign search_o.hit = array_hit && !search_killed && !search_probed;
-  assign search_o.level = search_o.hit ? array_level : '0;
+  assign search_hit = array_hit && !search_killed && !search_probed;
+  assign search_o.hit = search_hit;
+  assign search_o.level = search_hit ? array_level : '0;
 
   // fill
   assign fill_fenced = fill_drop_i
