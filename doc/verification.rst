@@ -1215,17 +1215,15 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` and checks
-the cover points of this plan. Each test directory named in
-``dv/coverage/runs`` is built once with Verilator line and user coverage
-(``--coverage-line --coverage-user``), the selected lines of its own tests
-file are run on their listed seeds and plusargs, and the data files of the
-passing runs are merged with verilator_coverage. The script counts the
-points that fall in ``rtl/``, by unit. A directory's runs start as soon as
-its build is done, and builds and runs share the JOBS slots, the top-level
-build taking half of them. Unit testbenches are compiled with
-``OPT_FAST=-O0``, which more than halves their build time, while the
-top-level build keeps the default optimization because its runs are about
-three times slower without it.
+the cover points of this plan. Every model that ``make test`` builds counts
+line, branch and cover-property coverage of ``rtl/`` (``dv/coverage/rtl_only.vlt``
+keeps the testbench free of counters), and each run writes its data file
+beside its log. The target selects the runs named in ``dv/coverage/runs``,
+builds in the same folders as ``make test`` (no cost when the sources have
+not changed), takes the data of every selected run that the last
+``make test`` passed on that model, runs only the others, and merges the data
+with verilator_coverage. The script counts the points that fall in ``rtl/``,
+by unit.
 
 .. list-table::
    :header-rows: 1
@@ -1244,16 +1242,13 @@ three times slower without it.
        l2_hit_latency, walk_reads, and the fence tests fence_take_effect,
        fence_sweep, fence_all_cores, fence_split, fence_poison,
        fence_corners and fence_stream.
+   * - dv/tree
+     - Every line of the tests file, so the tree paths of dkt_sdn are counted
+       where the four-instance testbench runs them.
 
-The following are left out for their run or build time, and ``make test``
-still runs all of them: the 200,000-request random line, the
-100,000-request fence_random line, the second seeds of asid_zero,
-epoch_wrap, reset_walks and fence_random, the tests of dv/unit/walk other
-than restart, and the four-instance testbench (dv/tree), whose build alone
-takes longer than the whole target. The tree ports of dkt_sdn are covered in
-full by dv/unit/sdn. The newer top-level tests fence_fill_race,
-fence_x0_all_cores and fence_reset have not been timed on a coverage build
-and are not selected yet.
+The other lines of ``dv/tb`` and ``dv/unit/walk`` are not selected. Their
+runs are counted by ``make test`` as well, but the selection is the set
+whose figures this plan reports.
 
 Verilator places a line point on each block of procedural code (always
 blocks, functions, case arms) and a branch point on each arm of an if or a
