@@ -79,7 +79,7 @@ not pass, says so in the last column.
      - medium
      - Age guard in bank arbitration: a fill or lookup that waited 8 cycles
        takes the next bank cycle.
-     - Fix in the RTL (L2 age guard). dv/tb fence_stream passes (worst lookup 5,657 cycles against the bound of 9,472), and dv/unit/wc bank_urgent checks a fill against a probe stream at bank level.
+     - Fix in the RTL (L2 age guard). dv/tb fence_stream passes (worst lookup 274 cycles against the bound of 9,472), and dv/unit/wc bank_urgent checks a fill against a probe stream at bank level.
    * - 9
      - Four misses to one page on consecutive cycles send four L2 lookups and
        leave the page in several L1 entries.
