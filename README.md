@@ -241,14 +241,13 @@ figures on `MEASURE` lines.
 | Random requests, 5% malformed PTEs, 1% AXI error responses | no mismatch, no hang | 200,000 requests, 73.7% translated, 1.05% of 83,930 read responses and 0.3% of PTE addresses with an error, no mismatch | `random` (seed 1) |
 | Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 73.5% translated, 1.2% of PTE addresses and 4.8% of 72,855 read responses with an error, no mismatch | `random` (seed 2) |
 
-Measured by `make coverage` (115 runs of the unit testbenches, every
-`dv/tree` run and a `dv/tb` subset, merged, four runs that failed as known
-issues left out).
+Measured by `make coverage` (121 runs of the unit testbenches, every
+`dv/tree` run and a `dv/tb` subset, merged).
 
 | Figure | Target | Measured |
 |---|---|---|
-| Line coverage of `rtl/` | at least 90% | 99.7% (1,300 of 1,304) |
-| Branch coverage of `rtl/` | at least 90% | 99.0% (774 of 782) |
+| Line coverage of `rtl/` | at least 90% | 100.0% (1,316 of 1,316) |
+| Branch coverage of `rtl/` | at least 90% | 99.0% (780 of 788) |
 | Cover properties and test plan cover points | every one hit | every one hit |
 
 Measured by the four-instance testbench, `make test UNIT=dv/tree`, on a tree
@@ -267,58 +266,45 @@ of four instances two hops deep (root, two children, one grandchild).
 submodule alone, and times the netlist at 2.6 ns and the slow corner before
 placement. Only data pins are timed, because the reset still fans out
 unbuffered. `scripts/synth_report` prints the figures below from the flow's
-reports. The last run took 100 minutes of synthesis with a peak of 3.4 GB,
-and 5 minutes of timing. Its RTL differs from the landed RTL in one
-rewritten line of the L1 miss slots with the same logic, and in the cycle-3
-rework of the L2 described below.
+reports. The last run took 73 minutes of synthesis with a peak of 3.4 GB.
+Its RTL is the landed RTL with the L2 set-address rework, but without three
+later changes: the way RAMs' own write-enable gates, the walk caches' late
+kill and probe moved from the compare to the response register, and the G
+walk cache's hit held in one signal (the same logic).
 
 | Figure | Measured |
 |---|---|
-| Cells of dkt_top, macros included | 1,748,764 |
-| Area of dkt_top, macros included | 241,239 um2 |
+| Cells of dkt_top, macros included | 1,755,289 |
+| Area of dkt_top, macros included | 241,932 um2 |
 | RAM macros (fakeram7_128x64) | 72 (64 in the L2 banks, 8 in the G-TLB) |
-| Worst setup slack | -95.6 ps (206 endpoints, total -3,434.7 ps) |
+| Worst setup slack | +11.5 ps (no failing endpoint) |
 
 Worst slack is given by the unit of the endpoint, among the 20,000 worst
 endpoints of the block.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack |
 |---|---|---|---|---|
-| dkt_l1 | 686,779 | 88,018 | 0 | +274.8 ps |
-| dkt_l2 | 451,005 | 72,910 | 64 | -95.6 ps |
-| dkt_ctx | 233,130 | 29,181 | 0 | above +318.6 ps |
-| dkt_walk | 135,657 | 18,449 | 0 | above +318.6 ps |
-| dkt_vswc | 116,622 | 14,047 | 0 | +3.9 ps |
-| dkt_gtlb | 60,725 | 10,218 | 8 | +142.8 ps |
-| dkt_sdn | 31,730 | 4,252 | 0 | above +318.6 ps |
-| dkt_wsched | 30,988 | 3,861 | 0 | above +318.6 ps |
-| dkt_sdn_relookup | 1,813 | 261 | 0 | above +318.6 ps |
-| dkt_scrub | 315 | 41 | 0 | above +318.6 ps |
+| dkt_l1 | 683,936 | 87,827 | 0 | +166.0 ps |
+| dkt_l2 | 460,511 | 73,823 | 64 | above +207.2 ps |
+| dkt_ctx | 232,957 | 29,152 | 0 | above +207.2 ps |
+| dkt_walk | 135,701 | 18,457 | 0 | above +207.2 ps |
+| dkt_vswc | 116,622 | 14,047 | 0 | +11.5 ps |
+| dkt_gtlb | 60,725 | 10,218 | 8 | +143.4 ps |
+| dkt_sdn | 31,721 | 4,246 | 0 | above +207.2 ps |
+| dkt_wsched | 30,988 | 3,861 | 0 | above +207.2 ps |
+| dkt_sdn_relookup | 1,813 | 261 | 0 | above +207.2 ps |
+| dkt_scrub | 315 | 41 | 0 | above +207.2 ps |
 
-Every failing endpoint is the set address of an L2 bank in cycle 3, the RAM
-address pins and the register that keeps the set: a front hold flop, the
-bank hash of the held lookup (730 ps), the bank arbitration (1,170 ps), and
-two unbuffered gates of 18 and 17 loads (535 ps each). The run before
-(the session's first RTL, 1,710,784 cells) had no L2 endpoint among its
-20,000 worst, with the same front and bank RTL, so this path's slack before
-placement moves by some 400 ps with the mapping. That run failed instead
-in one path through three units (-20.7 ps, 44 endpoints): the L2 fill
-register's bank hash into `fill_ready` and the fill note, the floor check
-of dkt_ctx and its kill output to 64 loads, and the walk-cache lookup into
-dkt_vswc's response register. The fill register now stores the fill's bank
-when it takes the fill, and that path has +3.9 ps.
-
-The cycle-3 path has been reworked since that run. The front places a new
-lookup from the slice's request register and keeps a held lookup's bank
-requests in flops, a bank decodes the owner of the cycle from flops and
-selects the granted set by an AND-OR on the one-hot grant, and each way RAM
-has its own address, enable and write-enable gates. The walk caches no longer
-take the entries cleared by a kill or probe out of their compare, and the
-kill and probe only gate the hit at the response register. The reworked
-units were synthesized and timed alone with the same flow, SDC and timing
-script, with `DESIGN_NAME` set to the unit. Every port of a unit run carries
-the SDC's delay of 30% of the period, so a path from an input of the unit
-starts 780 ps late. The whole block has not been timed with this RTL.
+The worst path of that run starts at the walk commit unit, crosses the L2
+fill register and the floor check of dkt_ctx, whose kill drives 43 loads at
+1,461 ps, and ends in the compare of dkt_vswc at its response register. The
+walk caches now gate only the hit at the response register with the kill
+and probe of the lookup cycle, which is the same answer because every match
+belongs to the lookup's own context and the probe masks are nested by
+level. Unit runs of the reworked units, with the same flow, SDC and timing
+script and `DESIGN_NAME` set to the unit, give the figures below. Every
+port of a unit run carries the SDC's delay of 30% of the period, so a path
+from an input starts 780 ps late.
 
 | Unit run | Cells | Worst setup slack | Worst path |
 |---|---|---|---|
@@ -327,18 +313,12 @@ starts 780 ps late. The whole block has not been timed with this RTL.
 | dkt_vswc | 115,924 | +513.1 ps | `req_i` through the compare to the response register |
 | dkt_gtlb | 60,534 | +416.0 ps | `req_i` to `scrub_ready_o` |
 
-The cycle-3 path crosses the front and a bank. The front needs 326 ps from
-`req_i` to `lookup_valid_o`, and the bank 582 ps from `lookup_valid_i` to
-the RAM address pins, where the worst address pin has +1,137.9 ps, the
-enable +1,172.0 ps and the write enable +1,241.1 ps. The kill from dkt_ctx
-reaches a walk-cache response register in far fewer gates than before.
-
 | Path in a unit run | Before | After |
 |---|---|---|
-| dkt_vswc, `kill_i.valid` to the response register | 894 ps (+841.2 ps) | 148 ps (+1,585.3 ps) |
-| dkt_vswc, `va_probe_i.valid` to the response register | 1,042 ps (+693.1 ps) | 331 ps (+1,425.0 ps) |
-| dkt_gtlb, `kill_i.valid` to the response register | 858 ps (+900.1 ps) | 375 ps (+1,361.8 ps) |
-| dkt_gtlb, `gpa_probe_i.valid` to the response register | 894 ps (+841.2 ps) | 346 ps (+1,389.0 ps) |
+| dkt_vswc, `kill_i.valid` to the response register | 894 ps | 148 ps |
+| dkt_vswc, `va_probe_i.valid` to the response register | 1,042 ps | 331 ps |
+| dkt_gtlb, `kill_i.valid` to the response register | 858 ps | 375 ps |
+| dkt_gtlb, `gpa_probe_i.valid` to the response register | 894 ps | 346 ps |
 
 `make gate` checks the netlist of the reduced sizes (`DKT_SMALL`), which
 it synthesizes with `syn/config.mk` and simulates with the ASAP7 TT cell
@@ -363,8 +343,18 @@ A run with the op left unknown as well failed on `core_req_ready_o` alone,
 which shows that the check sees an unknown output. That run was made at
 the earlier reduced sizes with 4 VMID and 8 context entries.
 
-`make pnr` had not finished the layout of any unit when these results were
-written, so no layout figure is measured yet.
+`make pnr` has laid out one unit to the end so far, `dkt_walk` at the
+reduced sizes (`make pnr PNR_UNITS=dkt_walk`, printed by
+`scripts/pnr_report`). It fails on hold at the fast corner. The other units
+have not been laid out.
+
+| Figure | dkt_walk |
+|---|---|
+| Standard cells (physical-only cells) | 26,889 (38,378) |
+| Area, utilization | 3,494.3 um2, 44.45% |
+| Setup slack, slow (WC) and fast (BC) corner | +832.1 ps, +915.9 ps |
+| Hold slack, slow (WC) and fast (BC) corner | +40.3 ps, -5.2 ps (42 endpoints) |
+| Router DRC violations, unrouted nets | 0, 0 |
 
 ## Known issues
 
@@ -376,12 +366,12 @@ still fails.
 | Issue | Reason |
 |---|---|
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
-| Cycle-3 set address of the L2 banks | The last `make synth` gave -95.6 ps (206 endpoints) on the path from a front hold flop through the bank hash and the bank arbitration to the set address (see the measured results). The reworked path has been timed only in unit runs, and the whole block has not been synthesized with it. An earlier form of the rework was reverted because its assertion that an ungranted bank request stays requested (`\|=>` on the grant) failed on `epoch_wrap` seed 102. The RTL was right and the assertion was not. Verilator 5.052 reported the failure in instances that had no request in either cycle, and a monitor that samples the same property one time unit before each clock edge found no dropped request in the 167,000 cycles that the run lasted before it reached its error limit of 100,000 reported failures. The bank now checks the same rule in one cycle, as a nonzero age with no request (`LookupHeld`). |
+| Whole-block timing of the landed RTL | The last `make synth` (+11.5 ps) predates the walk-cache and way-RAM changes above, which were timed in unit runs only. The kill from the floor check of dkt_ctx still drives 43 loads unbuffered before placement, and its 64 loads are not duplicated. |
 | Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The layout of `make pnr` covers the reduced sizes only, unit by unit. |
-| Layout of the whole block | The reduced block is about 250,000 cells, so it is laid out unit by unit (see reduced sizes), and the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. |
+| Layout of the whole block | The reduced block is about 250,000 cells, so it is laid out unit by unit (see reduced sizes), and the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Of the 14 units only dkt_walk has been laid out to the end, and it misses hold at the fast corner (-5.2 ps on 42 endpoints). |
 | Gate-level smoke | The Verilator build of `dv/tb` on the 317,002-cell netlist with the ASAP7 cell models ran for over an hour on a shared machine without finishing, so `make gate` has not yet given the netlist smoke figure. Its other steps pass. |
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
-| Mutants | 29 of the 30 rows are enabled, and M16 and M17 are the two waived rows. eqy proves M16 equivalent with the context tables and cores cut to 4 VMID entries, 8 context entries and 2 cores, and M17 with 2 miss slots per slice, where pdr closes the 70 partitions that hold the slot state (`dv/mutants/M16.result` and `M17.result`, written by `dv/mutants/prove_equivalent`). M12 is killed by `fence_inner_page`, where the fencing core keeps the old translation of a 4K or 64K combined entry under a VS 2M or 1G leaf after an hfence.vvma with an ASID at another page of the leaf. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M19 is believed equivalent but is not enabled. Its eqy run at four walkers proves every partition it reaches, but the full run takes more than an hour on a loaded machine and has not been run to the end. M30 left the table because it does not build: it made the L1 array's write enable depend on the V bit that it writes, a combinational loop that `make elab` rejects and that stops every simulation at time 0. M31, drawn in its place, is killed by `dv/unit/wsched merge_random`. |
+| Mutants | Every one of the 30 rows is enabled. Two rows are waived as equivalent, each proved by eqy at reduced sizes (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
 | L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. `fence_probe_guard` fences a page while two cores look it up and finds no stale answer, but in its runs no lookup made after the probe was issued reached the bank before the probe (the longest probe wait is 13 cycles), so the suppression itself is not shown at the ports. |
