@@ -109,7 +109,10 @@ unmutated result of a test from the last make test when that run covered
 every seed of the test and came after the last change to a source. It
 starts every row at once on one jobserver of `JOBS` tokens, the `dv/tb`
 rows first, and compiles the mutated copies at `-O0` without coverage,
-because a mutant run is short and its build is not. M04 and M23 run on
+because a mutant run is short and its build is not. Each run of a
+mutated copy gets three times the limit of a test, since an `-O0` model
+simulates about five times slower. A row whose test column names an eqy
+script (M16) runs that proof instead. M04 and M23 run on
 `dv/unit/ctx evict_pinned`, which kills both in a fraction of the time of
 resolve_evict. The rows in dkt_l1 and the L2 probe unit run on `dv/tb`,
 because no unit testbench holds those units.
@@ -119,45 +122,25 @@ while `-O0` simulated five times slower.
 
 ### Times
 
-The figures below come from single runs at JOBS=4 on the eight-core
-machine while other builds kept it loaded (load average 20 to 33), so they
-are longer than on an idle machine. CPU time is the user and system time of
-the target and everything that it started. The whole of `bash .ci/run` has
-not been timed on these sources.
+`bash .ci/run` was timed on a clean clone with an empty HOME, once on six
+CPUs (`taskset -c 2-7`, JOBS=6) while a layout run used four threads of the
+same CPUs, and once on two CPUs (`taskset -c 0,1`, JOBS=2) with those two
+CPUs to itself. Both runs were made on the same commit, before the last
+changes to the mutant table (M16 on its eqy proof, M19 enabled on
+`dv/unit/walk count`). No run on eight idle CPUs has been made.
 
-| Target | Jobs | Wall time | CPU time | Run |
-|---|---|---|---|---|
-| `make test` | 4 | 2,385 s | 4,996 s | one run from an empty build folder: 161 runs passed and 4 failed as known issues, and fence_random seed 3 timed out at 600 s |
-| `make coverage` | 4 | 3 s | 3 s | right after that make test, every selected run taken from it |
-| `make mutants` | 4 | 2,572 s | 4,820 s | right after that make coverage, every baseline taken from make test: 26 rows killed, 2 waived |
-| `make formal` | 2 | 48 s | 28 s | one run on its own |
+| Target | Six CPUs, shared | Two CPUs |
+|---|---|---|
+| `make test` | 1,175 s | TWO_TEST |
+| `make lint`, `make elab`, `make formal` (beside make test) | 139 s, 88 s, 115 s | TWO_SIDE |
+| `make mutants` | 936 s | TWO_MUTANTS |
+| `make coverage` (beside make mutants) | 2 s | TWO_COVERAGE |
+| `bash .ci/run` | 2,116 s (35 min) | TWO_TOTAL |
 
-fence_random seed 3 (100,000 requests) needs 343 s of CPU time with the
-coverage counters, and under that load it ran past its 600 s limit. Run on
-its own beside the same load it passed in 804 s. The counters make a `dv/tb`
-run about 1.5 times slower (random seed 5 and fence_random seed 1, run side
-by side with and without them), which costs less than the separate coverage
-build and runs that they replace.
-
-The builds of that make test took the times below. In that run the wall
-time of a build also counts its wait for its first job, and the runs of a
-directory were queued as its build finished. The runner now starts the
-runs of the slowest directory first.
-
-| Build | Wall time | Verilator | make |
-|---|---|---|---|
-| `dv/tree` | 1,266 s | 196 s | 1,076 s |
-| `dv/tb` | 1,211 s | 201 s | 1,010 s |
-| `dv/unit/walk` | 359 s | 42 s | 316 s |
-| `dv/unit/ctx` | 487 s | 31 s | 278 s |
-| `dv/unit/wc` | 721 s | 14 s | 180 s |
-| `dv/unit/wsched` | 657 s | 9 s | 173 s |
-| `dv/unit/sdn` | 160 s | 11 s | 150 s |
-| `dv/unit/lib` | 446 s | 2 s | 85 s |
-
-A later build of `dv/tree` alone on the current sources
-(`make test UNIT=dv/tree TEST=tree_smoke`, JOBS=4, load average 7 to 14)
-took 361 s, 90 s of it in Verilator, and 629 s of CPU time with its two runs.
+On six CPUs the longest builds of make test were `dv/tree` (644 s, 132 s
+of it in Verilator) and `dv/tb` (503 s, 138 s in Verilator), and the
+longest run was fence_random seed 3 (390 s). The mutant runs are led by the
+nine rows on `dv/tb`, each of which builds the whole testbench at `-O0`.
 
 ## Reduced sizes
 
