@@ -1294,10 +1294,8 @@ line is left out, and the script prints each exclusion with its reason.
 Results
 ~~~~~~~
 
-The figures below come from one ``make coverage`` run of the whole selection
-above, 97 runs, all passing, at JOBS=4. The target reported them as met. The
-sources were those before the latest ctx pin decode, walk cache shift and
-mutant test changes, which CI measures again in every run.
+The figures below come from the ``make coverage`` of one ``bash .ci/run``
+on a clean clone, 121 runs, all passing. The target reported them as met.
 
 .. list-table::
    :header-rows: 1
@@ -1308,71 +1306,68 @@ mutant test changes, which CI measures again in every run.
      - Branches
      - Share
    * - ctx
-     - 143 of 143
-     - 100%
-     - 90 of 90
-     - 100%
+     - 155 of 155
+     - 100.0%
+     - 86 of 86
+     - 100.0%
    * - dkt_top
      - 17 of 17
-     - 100%
+     - 100.0%
      - 15 of 16
      - 93.8%
    * - l1
-     - 110 of 110
-     - 100%
+     - 111 of 111
+     - 100.0%
      - 148 of 148
-     - 100%
+     - 100.0%
    * - l2
-     - 270 of 270
-     - 100%
-     - 121 of 124
-     - 97.6%
+     - 281 of 281
+     - 100.0%
+     - 119 of 122
+     - 97.5%
    * - lib
      - 42 of 42
-     - 100%
+     - 100.0%
      - 30 of 30
-     - 100%
+     - 100.0%
    * - pte
      - 13 of 13
-     - 100%
+     - 100.0%
      - 6 of 6
-     - 100%
+     - 100.0%
    * - scrub
      - 15 of 15
-     - 100%
+     - 100.0%
      - 14 of 14
-     - 100%
+     - 100.0%
    * - sdn
      - 157 of 157
-     - 100%
+     - 100.0%
      - 116 of 116
-     - 100%
+     - 100.0%
    * - walk
-     - 277 of 285
-     - 97.2%
-     - 79 of 80
+     - 286 of 286
+     - 100.0%
+     - 85 of 86
      - 98.8%
    * - wc
      - 183 of 183
-     - 100%
-     - 117 of 120
+     - 100.0%
+     - 119 of 122
      - 97.5%
    * - wsched
      - 56 of 56
-     - 100%
+     - 100.0%
      - 42 of 42
-     - 100%
-   * - Total
-     - 1,283 of 1,291
-     - 99.4%
-     - 778 of 786
+     - 100.0%
+   * - total
+     - 1316 of 1316
+     - 100.0%
+     - 780 of 788
      - 99.0%
 
 All four cover properties of dkt_wsched are reached, and every cover point
-of this plan is hit. Before the unit testbenches were included, the
-top-level subset alone gave 96.2% of lines and 93.3% of branches, with ctx at
-84.6% and 83.3% and sdn at 93.5% and 80.4%. The runs of dv/unit/ctx and
-dv/unit/sdn alone cover both units in full.
+of this plan is hit.
 
 The points still missed are listed in ``coverage/missed.txt`` and are not
 excluded. They are the saturation arms of the age counters of the L2 bank
