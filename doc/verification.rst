@@ -1369,25 +1369,20 @@ on a clean clone, 121 runs, all passing. The target reported them as met.
 All four cover properties of dkt_wsched are reached, and every cover point
 of this plan is hit.
 
-The points still missed are listed in ``coverage/missed.txt`` and are not
-excluded. They are the saturation arms of the age counters of the L2 bank
-and G-TLB arbiters, the R-stall count of dkt_top (R ready was never low
-while a read was open), the last fallback of the 1G array's victim choice,
-and three arms of the walker step: a G-stage-only walk whose GPA is beyond
-the x4 range, a walk in an identity context (which the slices answer
-themselves), and a G-TLB hit that denies the implicit access to a VS table.
-dv/unit/walk runs only restart here, so what the walker's other unit tests
-reach of these arms is not measured.
+The eight branch points still missed are listed in ``coverage/missed.txt``
+and are not excluded. They are the saturation arms of the age counters of
+the L2 bank and G-TLB arbiters (five points), the R-stall count of dkt_top
+(R ready was never low while a read was open), the last fallback of the 1G
+array's victim choice, and the walker step arm of a G-stage-only walk whose
+GPA is beyond the x4 range. dv/unit/walk runs only restart in the selection,
+so what the walker's other unit tests reach of that arm is not counted.
 
 Run time
 ~~~~~~~~
 
-The whole target took 13 minutes 18 seconds of wall time at JOBS=4, while
-other builds kept the eight cores loaded (load average 8 to 14), with a peak
-of 1.3 GB in one process. The dv/tb coverage build took 673 s of it and sets
-the pace. The unit coverage builds took 4 to 59 s each (dv/unit/walk 59 s),
-and the unit runs fill the slots while the top-level build runs. CI runs the
-target at the machine's JOBS.
+``make coverage`` builds nothing and runs nothing when the last
+``make test`` built the same sources and passed every selected run. It took
+2 seconds in the CI run above.
 
 Cover points
 ------------
