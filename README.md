@@ -326,18 +326,18 @@ A run with the op left unknown as well failed on `core_req_ready_o` alone,
 which shows that the check sees an unknown output. That run was made at
 the earlier reduced sizes with 4 VMID and 8 context entries.
 
-`make pnr` has laid out one unit to the end so far, `dkt_walk` at the
-reduced sizes (`make pnr PNR_UNITS=dkt_walk`, printed by
-`scripts/pnr_report`). It fails on hold at the fast corner. The other units
-have not been laid out.
+`make pnr` has laid out two units to the end so far at the reduced sizes
+(`make pnr PNR_UNITS="dkt_walk dkt_l2_front"`, printed by
+`scripts/pnr_report`). `dkt_l2_front` passes. `dkt_walk` fails on hold at
+the fast corner. The other twelve units have not been laid out.
 
-| Figure | dkt_walk |
-|---|---|
-| Standard cells (physical-only cells) | 26,889 (38,378) |
-| Area, utilization | 3,494.3 um2, 44.45% |
-| Setup slack, slow (WC) and fast (BC) corner | +832.1 ps, +915.9 ps |
-| Hold slack, slow (WC) and fast (BC) corner | +40.3 ps, -5.2 ps (42 endpoints) |
-| Router DRC violations, unrouted nets | 0, 0 |
+| Figure | dkt_walk | dkt_l2_front |
+|---|---|---|
+| Standard cells (physical-only cells) | 26,889 (38,378) | 7,495 (10,031) |
+| Area, utilization | 3,494.3 um2, 44.45% | 765.2 um2, 42.32% |
+| Setup slack, slow (WC) and fast (BC) corner | +832.1 ps, +915.9 ps | +254.9 ps, +590.4 ps |
+| Hold slack, slow (WC) and fast (BC) corner | +40.3 ps, -5.2 ps (42 endpoints) | +17.6 ps, +0.6 ps |
+| Router DRC violations, unrouted nets | 0, 0 | 0, 0 |
 
 ## Known issues
 
@@ -351,7 +351,7 @@ still fails.
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
 | Whole-block timing of the landed RTL | The last `make synth` (+11.5 ps) predates the walk-cache and way-RAM changes above, which were timed in unit runs only. The kill from the floor check of dkt_ctx still drives 43 loads unbuffered before placement, and its 64 loads are not duplicated. |
 | Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The layout of `make pnr` covers the reduced sizes only, unit by unit. |
-| Layout of the whole block | The reduced block is about 250,000 cells, so it is laid out unit by unit (see reduced sizes), and the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Of the 14 units only dkt_walk has been laid out to the end, and it misses hold at the fast corner (-5.2 ps on 42 endpoints). |
+| Layout of the whole block | The reduced block is about 250,000 cells, so it is laid out unit by unit (see reduced sizes), and the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Of the 14 units only dkt_walk and dkt_l2_front have been laid out to the end, and dkt_walk misses hold at the fast corner (-5.2 ps on 42 endpoints). |
 | Gate-level smoke | The Verilator build of `dv/tb` on the 317,002-cell netlist with the ASAP7 cell models ran for over an hour on a shared machine without finishing, so `make gate` has not yet given the netlist smoke figure. Its other steps pass. |
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
 | Mutants | Every one of the 30 rows is enabled. Two rows are waived as equivalent, each proved by eqy at reduced sizes (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
