@@ -131,11 +131,11 @@ changes to the mutant table (M16 on its eqy proof, M19 enabled on
 
 | Target | Six CPUs, shared | Two CPUs |
 |---|---|---|
-| `make test` | 1,175 s | TWO_TEST |
-| `make lint`, `make elab`, `make formal` (beside make test) | 139 s, 88 s, 115 s | TWO_SIDE |
-| `make mutants` | 936 s | TWO_MUTANTS |
-| `make coverage` (beside make mutants) | 2 s | TWO_COVERAGE |
-| `bash .ci/run` | 2,116 s (35 min) | TWO_TOTAL |
+| `make test` | 1,175 s | 2,259 s |
+| `make lint`, `make elab`, `make formal` (beside make test) | 139 s, 88 s, 115 s | 113 s, 95 s, 230 s |
+| `make mutants` | 936 s | 1,695 s |
+| `make coverage` (beside make mutants) | 2 s | 5 s |
+| `bash .ci/run` | 2,116 s (35 min) | 3,954 s (66 min) |
 
 On six CPUs the longest builds of make test were `dv/tree` (644 s, 132 s
 of it in Verilator) and `dv/tb` (503 s, 138 s in Verilator), and the
