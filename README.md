@@ -122,25 +122,25 @@ while `-O0` simulated five times slower.
 
 ### Times
 
-`bash .ci/run` was timed on a clean clone with an empty HOME, once on six
-CPUs (`taskset -c 2-7`, JOBS=6) while a layout run used four threads of the
-same CPUs, and once on two CPUs (`taskset -c 0,1`, JOBS=2) with those two
-CPUs to itself. Both runs were made on the same commit, before the last
-changes to the mutant table (M16 on its eqy proof, M19 enabled on
-`dv/unit/walk count`). No run on eight idle CPUs has been made.
+`bash .ci/run` was timed on clean clones with an empty HOME. The eight-CPU
+run had the machine to itself and ran on the commit that added the two-CPU
+figures to this file. The two-CPU run (`taskset -c 0,1`, JOBS=2, those
+CPUs to itself) ran on an earlier commit, before M16 moved to its eqy proof
+and M19 was enabled on `dv/unit/walk count`.
 
-| Target | Six CPUs, shared | Two CPUs |
+| Target | Eight CPUs | Two CPUs |
 |---|---|---|
-| `make test` | 1,175 s | 2,259 s |
-| `make lint`, `make elab`, `make formal` (beside make test) | 139 s, 88 s, 115 s | 113 s, 95 s, 230 s |
-| `make mutants` | 936 s | 1,695 s |
+| `make test` | 762 s | 2,259 s |
+| `make lint`, `make elab`, `make formal` (beside make test) | 88 s, 82 s, 69 s | 113 s, 95 s, 230 s |
+| `make mutants` | 776 s | 1,695 s |
 | `make coverage` (beside make mutants) | 2 s | 5 s |
-| `bash .ci/run` | 2,116 s (35 min) | 3,954 s (66 min) |
+| `bash .ci/run` | 1,539 s (26 min) | 3,954 s (66 min) |
 
-On six CPUs the longest builds of make test were `dv/tree` (644 s, 132 s
-of it in Verilator) and `dv/tb` (503 s, 138 s in Verilator), and the
-longest run was fence_random seed 3 (390 s). The mutant runs are led by the
-nine rows on `dv/tb`, each of which builds the whole testbench at `-O0`.
+On eight CPUs the longest builds of make test were `dv/tree` (389 s, 115 s
+of it in Verilator) and `dv/tb` (273 s, 117 s in Verilator), and the
+longest run was fence_random seed 3 (324 s against its limit of 600 s). The
+mutant runs are led by the nine rows on `dv/tb`, each of which builds the
+whole testbench at `-O0`.
 
 ## Reduced sizes
 
