@@ -43,3 +43,7 @@ export CORE_UTILIZATION = 40
 # so the die is widened by a margin that carries only pins.
 export CORE_MARGIN = 10
 export PLACE_DENSITY = 0.55
+
+# Hold is repaired on estimated wires, and routed wires at the fast corner came out up to 5.2 ps
+# short of it, so the repair aims 20 ps above zero.
+export HOLD_SLACK_MARGIN = 20
