@@ -5,180 +5,341 @@ Dickite-TLB serves eight cores. Each core sends translation requests and
 fences on its own request port and receives one response for each on its own
 response port. Page-table entries are read from memory through one AXI4 read
 master. Broadcast fences travel between instances over the shootdown links.
-Everything is synchronous to ``clk_i``.
+Everything is synchronous to ``clk_i``. The block has no memory-mapped
+registers. Software reaches it through the fence instructions and the CSR
+values that the cores pass with each request, and sees its answers as
+exceptions.
 
 Ports
 -----
 
+The types are packed structs of ``dkt_pkg``. Element k of a port array is
+the k-th slice counted from bit 0.
+
 .. list-table::
    :header-rows: 1
-   :widths: 28 8 20 44
+   :widths: 26 6 24 44
 
    * - Port
      - Dir
-     - Type
+     - Width or type
      - Use
    * - ``clk_i``
      - in
-     - logic
-     - Clock. Every port is sampled at its rising edge.
+     - 1
+     - Clock. Every input is sampled at its rising edge.
    * - ``rst_ni``
      - in
-     - logic
-     - Asynchronous active-low reset. Its deassertion must be synchronous to
-       ``clk_i``.
+     - 1
+     - Asynchronous active-low reset, deasserted synchronously to ``clk_i``.
    * - ``strap_i``
      - in
-     - strap_t
-     - Instance id, root flag and child-present bits. Stable whenever
-       ``rst_ni`` is high.
-   * - ``core_req_valid_i[c]``, ``core_req_ready_o[c]``, ``core_req_i[c]``
-     - in, out, in
-     - core_req_t
-     - Request port of core c (c = 0 to 7).
-   * - ``core_resp_valid_o[c]``, ``core_resp_ready_i[c]``, ``core_resp_o[c]``
-     - out, in, out
-     - core_resp_t
-     - Response port of core c.
-   * - ``axi_ar_*``
-     - out
-     - axi_ar_t
-     - AXI4 read address channel.
-   * - ``axi_r_*``
+     - strap_t (6)
+     - Instance id, root flag and child-present bits.
+   * - ``core_req_valid_i``
      - in
-     - axi_r_t
-     - AXI4 read data channel.
-   * - ``up_tx_*``, ``up_rx_*``
+     - [7:0]
+     - Request valid, one bit per core.
+   * - ``core_req_ready_o``
+     - out
+     - [7:0]
+     - Request ready.
+   * - ``core_req_i``
+     - in
+     - core_req_t [7:0] (225 each)
+     - Request payload.
+   * - ``core_resp_valid_o``
+     - out
+     - [7:0]
+     - Response valid.
+   * - ``core_resp_ready_i``
+     - in
+     - [7:0]
+     - Response ready.
+   * - ``core_resp_o``
+     - out
+     - core_resp_t [7:0] (129 each)
+     - Response payload.
+   * - ``axi_ar_valid_o``, ``axi_ar_ready_i``
      - out, in
-     - sdn_flit_t
-     - Shootdown link toward the parent.
-   * - ``down_tx_*[k]``, ``down_rx_*[k]``
-     - out, in
-     - sdn_flit_t
-     - Shootdown links toward child k (k = 0, 1).
+     - 1, 1
+     - AXI4 read address handshake.
+   * - ``axi_ar_o``
+     - out
+     - axi_ar_t (80)
+     - AXI4 read address payload.
+   * - ``axi_r_valid_i``, ``axi_r_ready_o``
+     - in, out
+     - 1, 1
+     - AXI4 read data handshake.
+   * - ``axi_r_i``
+     - in
+     - axi_r_t (71)
+     - AXI4 read data payload.
+   * - ``up_tx_valid_o``, ``up_tx_flit_o``
+     - out
+     - 1, sdn_flit_t (96)
+     - Flits toward the parent.
+   * - ``up_tx_credit_i``
+     - in
+     - [1:0]
+     - Credit pulses from the parent, one bit per class.
+   * - ``up_rx_valid_i``, ``up_rx_flit_i``
+     - in
+     - 1, sdn_flit_t (96)
+     - Flits from the parent.
+   * - ``up_rx_credit_o``
+     - out
+     - [1:0]
+     - Credit pulses to the parent.
+   * - ``down_tx_valid_o``, ``down_tx_flit_o``
+     - out
+     - [1:0], sdn_flit_t [1:0]
+     - Flits toward child k (k = 0, 1).
+   * - ``down_tx_credit_i``
+     - in
+     - [1:0][1:0]
+     - Credit pulses from child k.
+   * - ``down_rx_valid_i``, ``down_rx_flit_i``
+     - in
+     - [1:0], sdn_flit_t [1:0]
+     - Flits from child k.
+   * - ``down_rx_credit_o``
+     - out
+     - [1:0][1:0]
+     - Credit pulses to child k.
 
-Every port uses a valid/ready handshake, except the shootdown links, which use
-credits. A transfer takes place in a cycle in which valid and ready are both
-high. A sender keeps valid and its payload stable until the transfer. Valid
-outputs of the block never depend combinationally on the ready input of the
-same channel.
+The reduced build (define ``DKT_SMALL``) has four core ports and a 1-bit AXI
+id and is used for layout and gate-level checks only. Everything below
+describes the full build.
+
+Handshakes
+----------
+
+The core ports and the AXI channels use valid and ready. A transfer takes
+place in a cycle in which both are high. A sender keeps valid and its payload
+stable until the transfer. The block applies the same rule to its own valid
+outputs, and no valid output of the block depends combinationally on a ready
+input.
+
+``core_req_ready_o`` is meaningful only while ``core_req_valid_i`` is high.
+For a translation it depends on the state of the slice alone. For a fence it
+is the grant of the fence unit, which is formed combinationally from the
+valid bits and payloads of every core port in that cycle, so a core must
+never derive its valid or payload from ready. A fence offered while another
+core is granted sees ready low and must stay valid.
+
+Request ids are per core. A core must not offer an id that is still
+outstanding, that is, handshaken and not yet answered by an accepted
+response. An id becomes free in the cycle in which its response is accepted
+and may be offered again in that same cycle. Every response carries the id of
+an outstanding request of its core. Translations and fences share the ids.
+
+The shootdown links use credits instead of ready (see Shootdown links).
 
 Core request
 ------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 72
+   :widths: 16 10 74
 
    * - Field
      - Bits
      - Meaning
    * - ``op``
-     - 2
-     - OP_TRANSLATE, OP_SFENCE_VMA, OP_HFENCE_VVMA or OP_HFENCE_GVMA.
+     - 224:223
+     - Operation (see Encodings).
    * - ``id``
-     - 4
-     - Request id, returned in the response. A core must not reuse an id
-       until the response carrying it has been accepted.
+     - 222:219
+     - Request id, returned in the response.
    * - ``rs1``
-     - 64
+     - 218:155
      - Translate: the virtual address. Fence: the rs1 register value.
    * - ``rs2``
-     - 16
+     - 154:139
      - Fence: bits 15:0 of the rs2 register value (ASID, or VMID in bits
        13:0). Ignored for translate.
-   * - ``rs1_x0``, ``rs2_x0``
-     - 1, 1
-     - Fence: the instruction names x0 as rs1 or rs2.
+   * - ``rs1_x0``
+     - 138
+     - Fence: the instruction names x0 as rs1. Ignored for translate.
+   * - ``rs2_x0``
+     - 137
+     - Fence: the instruction names x0 as rs2. Ignored for translate.
    * - ``broadcast``
-     - 1
-     - Fence: send the fence to every instance.
+     - 136
+     - Fence: send the fence to every instance. Ignored for translate.
    * - ``access``
-     - 2
-     - ACC_LOAD, ACC_STORE or ACC_EXEC. HLVX and every other load are
-       ACC_LOAD.
+     - 135:134
+     - Access type. HLVX and every other load are ACC_LOAD.
    * - ``priv_s``
-     - 1
+     - 133
      - Effective privilege of the access is S (1) or U (0).
    * - ``virt``
-     - 1
+     - 132
      - Effective V of the access. HLV, HLVX and HSV set it.
    * - ``hlvx``
-     - 1
+     - 131
      - The access is HLVX.HU or HLVX.WU.
    * - ``sum``
-     - 1
+     - 130
      - vsstatus.SUM when ``virt`` is set, otherwise sstatus.SUM.
    * - ``mxr``
-     - 1
+     - 129
      - sstatus.MXR.
    * - ``vmxr``
-     - 1
+     - 128
      - vsstatus.MXR. Ignored when ``virt`` is clear.
    * - ``satp``
-     - 64
-     - vsatp when ``virt`` is set, otherwise satp, in CSR layout
-       (mode 4, ASID 16, PPN 44).
+     - 127:64
+     - vsatp when ``virt`` is set, otherwise satp, in CSR layout (mode
+       127:124, ASID 123:108, PPN 107:64).
    * - ``hgatp``
-     - 64
-     - hgatp in CSR layout (mode 4, two zero bits, VMID 14, PPN 44).
-       Ignored when ``virt`` is clear, except by fences, which take the
+     - 63:0
+     - hgatp in CSR layout (mode 63:60, zero 59:58, VMID 57:44, PPN 43:0).
+       Ignored by translations when ``virt`` is clear. Every fence takes its
        current VMID from it.
 
-The satp modes accepted are bare (0), Sv39 (8) and Sv48 (9). The hgatp modes
-accepted are bare (0), Sv39x4 (8) and Sv48x4 (9). Other mode values must not be
-presented. The hgatp root PPN must be 16 KiB aligned.
+The satp modes accepted are bare, Sv39 and Sv48. The hgatp modes accepted are
+bare, Sv39x4 and Sv48x4. Other mode values, and an ``access`` of 3, must not
+be presented. The hgatp root PPN must be 16 KiB aligned.
 
 Core response
 -------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 72
+   :widths: 16 10 74
 
    * - Field
      - Bits
      - Meaning
    * - ``id``
-     - 4
+     - 128:125
      - Id of the request answered.
    * - ``status``
-     - 2
-     - RESP_OK, RESP_PAGE_FAULT, RESP_GUEST_PAGE_FAULT or RESP_ACCESS_FAULT.
-       Fences always answer RESP_OK.
+     - 124:123
+     - Outcome (see Encodings). Fences always answer RESP_OK.
    * - ``cause``
-     - 5
+     - 122:118
      - Exception code when the status is a fault, otherwise zero.
    * - ``ppn``
-     - 44
+     - 117:74
      - Host-physical page number of the 4 KiB page that holds the address.
    * - ``size``
-     - 3
-     - Size of the combined page: SIZE_4K, SIZE_64K, SIZE_2M or SIZE_1G.
+     - 73:71
+     - Size of the combined page, 4 KiB to 1 GiB.
    * - ``perm``
-     - 4
-     - Effective permissions of the combined page (see below).
+     - 70:67
+     - Effective permissions of the combined page, R, W, X and U from bit 70
+       down.
    * - ``pbmt``
-     - 2
-     - Effective page-based memory type.
+     - 66:65
+     - Effective page-based memory type, encoded as in Svpbmt.
    * - ``gpa``
-     - 64
+     - 64:1
      - Guest-physical address on a guest-page fault, otherwise zero. htval
        receives ``gpa >> 2``.
    * - ``implicit_access``
-     - 1
+     - 0
      - The guest-page fault occurred on the implicit access to a VS-stage
        page-table entry.
 
 On a fault ``ppn``, ``size``, ``perm`` and ``pbmt`` are zero. A fence response
-carries only ``id`` and RESP_OK, every other field is zero.
+carries its ``id`` and RESP_OK, and every other field is zero.
 
-Responses of one core may return in any order and are matched by id. A core
-may hold ``core_resp_ready_i`` low for any time. A request is answered exactly
-once. While every core accepts responses and memory answers every read within M
-cycles of its address handshake, a translation is answered within 4 x 24 x (M + 8) + 256 cycles, plus
-one walk time of 24 x (M + 8) cycles for every fence covering it that takes
-effect while it is being walked.
+Encodings
+---------
+
+The header ``include/dkt_regs.h`` gives every value below, the response
+permission bits and the flit field positions as ``DKT_`` macros.
+``dv/unit/regs`` checks each of them against ``dkt_pkg`` in both directions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Field
+     - Value
+     - Meaning
+   * - ``op``
+     - 0, 1, 2, 3
+     - OP_TRANSLATE, OP_SFENCE_VMA, OP_HFENCE_VVMA, OP_HFENCE_GVMA
+   * - ``access``
+     - 0, 1, 2
+     - ACC_LOAD, ACC_STORE, ACC_EXEC
+   * - satp and hgatp mode
+     - 0, 8, 9
+     - bare, Sv39 or Sv39x4, Sv48 or Sv48x4
+   * - ``status``
+     - 0, 1, 2, 3
+     - RESP_OK, RESP_PAGE_FAULT, RESP_GUEST_PAGE_FAULT, RESP_ACCESS_FAULT
+   * - ``size``
+     - 0, 1, 2, 3
+     - SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G
+
+.. list-table:: Exception codes
+   :header-rows: 1
+
+   * - Status
+     - Load (and HLVX)
+     - Store
+     - Fetch
+   * - RESP_PAGE_FAULT
+     - 13
+     - 15
+     - 12
+   * - RESP_GUEST_PAGE_FAULT
+     - 21
+     - 23
+     - 20
+   * - RESP_ACCESS_FAULT
+     - 5
+     - 7
+     - 1
+
+Latency and throughput
+----------------------
+
+The figures below hold at zero contention for a request whose context is
+already current in its slice. A request whose context is not current waits
+for a context resolve, and one whose context table is full waits for an
+eviction as well. Neither has a latency of its own beyond the response bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Bound
+   * - Lookups per cycle at L1 hit, eight cores
+     - 8, one per core
+   * - L1 hit, handshake to response valid
+     - 2 cycles
+   * - L1 miss that hits in the L2, handshake to response valid
+     - at most 8 cycles
+   * - AXI reads of a cold Sv48-over-Sv48x4 walk of a 4K page
+     - exactly 24
+   * - AXI reads of that walk with the VS walk cache and G-TLB warm
+     - exactly 1
+   * - Context fence, handshake to take effect
+     - 2 cycles (see Take effect)
+   * - Broadcast fence of any form in a tree of four instances two hops deep,
+       handshake to response, with every walker busy but no other fence and
+       idle links
+     - at most 64 cycles
+
+A cold walk in any other mode makes exactly the reads of a two-stage walk
+with no walk cache, in which the G-stage walk is repeated for every
+guest-physical address. The reference model counts them.
+
+Response bound
+   A request is answered exactly once. While every core accepts responses
+   and memory answers every read within M cycles of its address handshake,
+   a request is answered within 4 x 24 x (M + 8) + 256 cycles of its
+   handshake, not counting cycles in which any core holds a response back.
+   The bound grows by one walk time of 24 x (M + 8) cycles for every fence
+   that covers the request and takes effect while it is being walked.
 
 Translation
 -----------
@@ -202,10 +363,12 @@ bare and the G stage is active, ``rs1`` is the guest-physical address, and
 bits 63:41 for Sv39x4 or 63:50 for Sv48x4 must be zero, otherwise the answer
 is a guest-page fault with ``gpa = rs1``.
 
-The ASID and root PPN of a bare satp or vsatp, and the VMID and root PPN of
-a bare hgatp, are ignored. The G bit of a G-stage entry is ignored. HLVX is
-only presented with ``virt`` set and ``access`` ACC_LOAD. Software must keep
-the 16 entries of a 64 KiB Svnapot range identical, including the AXI response
+The ASID and root PPN of a bare satp or vsatp, and the root PPN of a bare
+hgatp, are ignored. The VMID of a bare hgatp is not ignored. It names the VM
+of the request for fences and keeps the contexts of two VMIDs apart, as for
+an active hgatp. The G bit of a G-stage entry is ignored. HLVX is only
+presented with ``virt`` set and ``access`` ACC_LOAD. Software must keep the
+16 entries of a 64 KiB Svnapot range identical, including the AXI response
 their reads get.
 
 A translation reached through a VS entry with G set, leaf or pointer (an S
@@ -254,26 +417,6 @@ Loads may read executable pages when ``mxr`` is set, or, with ``virt`` set,
 when ``vmxr`` is set. HLVX needs X instead of R. Stores need W and D. The
 G-stage check treats every access as a user access: loads need R (or X with
 ``mxr``), HLVX needs X, stores need W and D, and fetches need X.
-
-.. list-table:: Exception codes
-   :header-rows: 1
-
-   * - Status
-     - Load (and HLVX)
-     - Store
-     - Fetch
-   * - RESP_PAGE_FAULT
-     - 13
-     - 15
-     - 12
-   * - RESP_GUEST_PAGE_FAULT
-     - 21
-     - 23
-     - 20
-   * - RESP_ACCESS_FAULT
-     - 5
-     - 7
-     - 1
 
 On success the combined page size is the smaller of the VS leaf size and the
 G leaf size, and never more than 1 GiB. A bare stage counts as a leaf of
@@ -338,12 +481,15 @@ depends on its form.
      - Acts like hfence.vvma on the host's own translations (those made with
        ``virt`` clear).
 
-The current VMID is ``hgatp.id[13:0]`` of the fence request. The page of an
-hfence.gvma address is ``rs1[47:10]``, and the page of a VA fence is
-``rs1[49:12]``. A
-fence acts on every context that matches its VMID and ASID, whatever the root
-PPNs of that context. A removed translation is one whose VS leaf contains the
-fenced page, so a fence on any page of a superpage removes all of it.
+The current VMID is ``hgatp[57:44]`` of the fence request, whatever its
+``virt`` bit. The page of an hfence.gvma address is ``rs1[47:10]``, and the
+page of a VA fence is ``rs1[49:12]``. A fence acts on every context that
+matches its VMID and ASID, whatever the root PPNs of that context. A removed
+translation is one whose VS leaf contains the fenced page, so a fence on any
+page of a superpage removes all of it. A fence may remove translations
+outside its scope as well (an ASID fence on ASID 0 also kills the contexts of
+its VMID with a bare VS stage, and an address fence can escalate as described
+below). Such translations are walked again.
 
 Take effect
    A context fence (one with rs1 x0, and every hfence.gvma) handshaken in
@@ -355,27 +501,10 @@ Take effect
    effect for every translation handshaken after its response has been
    accepted. An apply of a broadcast fence from another instance takes effect
    in the same way, two cycles after the fence unit takes it from its link
-   buffer. A fence that meets an epoch floor is retried after the scrubber
-   has swept, and takes effect two cycles after its retry is taken.
-
-   A fence handshake needs room in the fence unit: at most 16 applied fences
-   may wait for their completion, and a broadcast fence needs one of its
-   instance's 16 broadcast tags. While ``restart_hold`` is raised, every new
-   fence of every core is held at its request port, whether it covers the
-   request that raised the hold or not. The hold is raised while, in any
-   instance of the tree, a walk has been restarted ``RESTART_LIMIT`` times
-   and has not ended, or a translation has been looked up again
-   ``RESTART_LIMIT`` times because fences that reach it (see below) made its
-   result stale, and has not been answered. After a walk at the limit ends,
-   the hold stays raised until every translation that its result reached has
-   been answered, so it rises
-   once for such a miss. Fences already handshaken, applies of broadcast fences and
-   their acks go on. In the instance that raised the hold it takes effect in
-   the cycle after the restart or the handshake of the L2 lookup that
-   reached the limit.
-   In the other instances it takes effect within 4 cycles per link hop plus
-   the time that each hop waits for a response-class credit, which is 16
-   cycles in a tree two hops deep with credits returned at once.
+   buffer. A fence that would advance an epoch onto its floor is parked and
+   retried 16 cycles later, and again until the scrubber has swept. It takes
+   effect two cycles after the retry that is taken, and fences on other
+   contexts go on meanwhile.
 
 Fences that reach a translation in flight
    A fence reaches a translation that is outstanding when the fence takes
@@ -456,37 +585,192 @@ Broadcast fences
    into its fence unit in the root's order. The origin does not apply its own
    fence a second time when the apply comes back, it only counts it. The
    fence is answered to its core when every instance has acknowledged its
-   apply. Each instance may have 16 of its own broadcast fences outstanding,
-   and any number of instances may have broadcast fences in flight at once.
-   With four instances in a tree two hops deep, a broadcast context fence is
-   answered within 64 cycles of its handshake while the other fences, the
-   slices and the links are otherwise idle, also while every walker is busy.
-   A broadcast fence whose apply meets an epoch floor in some instance is
-   answered after that instance's retry, and an address fence after the
+   apply. Any number of instances may have broadcast fences in flight at
+   once. A broadcast fence whose apply meets an epoch floor in some instance
+   is answered after that instance's retry, and an address fence after the
    probes of every instance.
 
-Fences from several cores
-   At most one fence enters the fence unit per cycle. Fences offered in the
-   same cycle are taken in rotation, and their order is free. Each is bounded
-   from its own handshake.
+Fence admission
+~~~~~~~~~~~~~~~
+
+The fence unit takes at most one fence per cycle. It grants in rotation
+among the eight cores, the retry of a parked fence and the applies from the
+tree, so a fence that stays eligible is taken within 10 cycles. A core fence
+is eligible only while every condition below holds. Fences already taken,
+applies of broadcast fences and their acks go on regardless.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Condition
+     - Applies to
+   * - The restart hold is low
+     - every core fence
+   * - A broadcast tag is free (16 per instance)
+     - fences with ``broadcast`` set
+   * - Fewer than 16 applied fences wait for their completion, counting the
+       two in the fence pipeline
+     - every fence
+   * - Fewer than 4 fences are parked on a floor, counting the two in the
+       fence pipeline
+     - every fence but the retry
+   * - The L2 takes a probe two cycles later, and fewer than 8 address
+       fences wait for their L2 probes, counting the two in the pipeline
+     - sfence.vma and hfence.vvma with an address
+   * - The G-TLB takes a probe two cycles later, and fewer than 8 fences
+       wait for their G-TLB probes, counting the two in the pipeline
+     - hfence.gvma with an address
+
+Restart hold
+   The hold is raised while, in any instance of the tree, a walk has been
+   restarted RESTART_LIMIT (2) times and has not ended, or a translation has
+   been looked up again RESTART_LIMIT times because fences that reach it made
+   its result stale, and has not been answered. After a walk at the limit
+   ends, the hold stays raised until every translation that its result
+   reached has been answered, so it rises once for such a miss. In the
+   instance that raised the hold it takes effect in the cycle after the
+   restart or the handshake of the L2 lookup that reached the limit. In the
+   other instances it takes effect within 4 cycles per link hop plus the time
+   that each hop waits for a response-class credit, which is 16 cycles in a
+   tree two hops deep with credits returned at once.
 
 Requests that meet
-   Two translations of the same page from any cores are each answered with
-   the translation of the tables current while they were in flight. They may
-   share one walk or use two, and that choice is free. Responses to one core
-   never depend on the order of another core's requests.
+------------------
+
+The table gives the outcome wherever requests can meet on one address or
+resource. Where it says the order is free, a verifier must accept every
+order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Requests
+     - Outcome
+   * - Two translations of one page, from one core or from several
+     - Each is answered with the translation of the tables current while it
+       was in flight. Whether they share one walk is free. Responses to one
+       core never depend on the order of another core's requests.
+   * - Several requests of one core outstanding
+     - Responses return in any order, matched by id. Fence and translation
+       responses of one core take turns on the port, and their order is free.
+   * - A translation and a context fence of its context
+     - As Take effect states. A translation handshaken in cycle t + 2 or
+       later sees the fence, an earlier one may see either, and the choice is
+       free.
+   * - A translation and an address fence of its page
+     - A translation handshaken after the fence's response was accepted sees
+       the fence. Before that either answer is allowed.
+   * - A fence and a walk in flight for a covered page
+     - The walk restarts from its root, or, covered after its last read,
+       answers and fills nothing (see Fills). A reached translation is looked
+       up again.
+   * - A fill and a fence of its page
+     - The fill is dropped when its walk read an entry before the fence took
+       effect. A walk that made all of its reads after that may fill.
+   * - Two or more fences offered in one cycle, from any cores and the tree
+     - Taken one per cycle in rotation, and their order is free. Each is
+       bounded from its own handshake, and each is answered once complete,
+       in any order.
+   * - Two fences on one context
+     - Both take effect, each from its own handshake. An epoch that no fill
+       has used since its last advance is not advanced again, which cannot
+       be seen at the ports.
+   * - A broadcast apply and a local fence in one instance
+     - The apply waits in the link buffer and competes with the cores in the
+       rotation. Their order is free. Each takes effect two cycles after the
+       fence unit takes it, and each is answered independently.
+   * - Broadcast fences from several instances
+     - The root orders them, and every instance applies them in that order.
+       The origin applies its own fence at its handshake, so its local order
+       may differ from the root's. Their answers may return in any order.
+   * - A fence that meets an epoch floor
+     - It is parked and retried. Other fences go on, and acks still leave the
+       instance in the root's order.
+   * - A fence and a response held back by a core
+     - The fence is not answered until every response that was valid on a
+       port of its instance when it took effect has been accepted.
+   * - A table change and a translation
+     - Either version is allowed until a fence that covers the change takes
+       effect (see Table changes).
+   * - A request with a new context (V, satp or hgatp changed) and earlier
+       requests of the old one
+     - Every request is translated in the context carried by its own
+       payload. Allocating a context, or evicting an unused one when a table
+       is full, has no effect at the ports other than latency and later
+       walks.
+   * - A context eviction and a fence
+     - An eviction uses the second fence stage only in a cycle in which no
+       fence is in the first, so the fence keeps its two-cycle timing.
+   * - Reads of different AXI ids
+     - Data may return in any order. Each id has at most one read
+       outstanding.
+   * - An AXI error response
+     - The walk that issued the read ends with an access fault, fills
+       nothing, and answers every request attached to it with that fault.
+       The next request for the page walks again.
+   * - Reset with requests, reads or fences in flight
+     - Everything in flight is abandoned and never answered (see Reset).
+       Every array is empty after reset, so no translation cached before the
+       reset is used after it.
 
 AXI read master
 ---------------
 
-Every read is one beat: ``len`` 0, ``size`` 3 (8 bytes), ``burst`` INCR,
-``prot`` 3'b001 and ``cache`` 4'b0011. The address is the 8-byte aligned
-address of the page-table entry. ``id`` is the walker number (0 to 15), and at
-most one read per id is outstanding, so at most 16 reads are outstanding.
-Read data of different ids may return in any order. ``last`` must be set.
-OKAY and EXOKAY deliver the entry. SLVERR and DECERR give an access fault for
-the walk that issued the read. The block asserts ``axi_r_ready_o`` in every
-cycle in which a read is outstanding, except for at most 4 cycles in a row.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Bits
+     - Value
+   * - ``id``
+     - 79:76
+     - Walker number, 0 to 15.
+   * - ``addr``
+     - 75:20
+     - 8-byte aligned address of the page-table entry.
+   * - ``len``
+     - 19:12
+     - 0, one beat.
+   * - ``size``
+     - 11:9
+     - 3, 8 bytes.
+   * - ``burst``
+     - 8:7
+     - 1, INCR.
+   * - ``prot``
+     - 6:4
+     - 3'b001.
+   * - ``cache``
+     - 3:0
+     - 4'b0011.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field of ``axi_r_i``
+     - Bits
+     - Meaning
+   * - ``id``
+     - 70:67
+     - Id of the read answered. It must name a read that is outstanding.
+   * - ``data``
+     - 66:3
+     - The page-table entry.
+   * - ``resp``
+     - 2:1
+     - OKAY and EXOKAY deliver the entry. SLVERR and DECERR give an access
+       fault for the walk that issued the read.
+   * - ``last``
+     - 0
+     - Must be set.
+
+At most one read per id is outstanding, so at most 16 reads are
+outstanding. The block asserts ``axi_r_ready_o`` in every cycle in which a
+read is outstanding, except for at most 4 cycles in a row.
 
 Shootdown links
 ---------------
@@ -494,47 +778,53 @@ Shootdown links
 The instances of a cluster chip are joined in a tree. Each instance has one
 up-port toward its parent and two down-ports toward its children. The straps
 name the root and the children that are present. The root's up-port and the
-down-ports of absent children are unused: their outputs stay low and their
+down-ports of absent children are unused. Their outputs stay low and their
 inputs must be held low.
 
 Each link direction carries at most one 96-bit flit per cycle (``valid`` and
 ``flit``) and returns credits in the other direction as one-cycle pulses, one
-bit per message class (bit SDN_CLASS_REQUEST = 0, bit SDN_CLASS_RESPONSE =
-1). A pulse returns one credit of its class. A sender starts with
+bit per message class (bit 0 for the request class, bit 1 for the response
+class). A pulse returns one credit of its class. A sender starts with
 SDN_CREDITS (4) credits per class after reset, spends one for every flit of
 that class and never sends a flit without a credit. A receiver has
-SDN_CREDITS buffers per class. Flit outputs are registered, so a flit is
-valid in the cycle after the sender decides to send it.
+SDN_CREDITS buffers per class. Flit and credit outputs are registered, so a
+flit is valid in the cycle after the sender decides to send it.
 
 .. list-table:: Messages
    :header-rows: 1
-   :widths: 20 12 12 56
+   :widths: 20 8 12 12 48
 
    * - Message
+     - Value
      - Class
      - Direction
      - Meaning
    * - SDN_MSG_REQUEST
+     - 0
      - request
      - up
      - A broadcast fence on its way to the root. An instance forwards the
        requests of its children and its own in rotation.
    * - SDN_MSG_APPLY
+     - 1
      - request
      - down
      - A broadcast fence in the root's order. It is sent to every present
        child in the same cycle.
    * - SDN_MSG_ACK
+     - 2
      - response
      - up
      - The sender's subtree has completed the apply named by ``origin`` and
        ``tag``.
    * - SDN_MSG_DONE
+     - 3
      - response
      - down
      - Every instance has acknowledged the apply named by ``origin`` and
        ``tag``. It is sent to every present child.
    * - SDN_MSG_HOLD
+     - 4
      - response
      - both
      - The restart hold changed to ``hold``. Up, it is the OR of the
@@ -549,21 +839,22 @@ delivers flits in the order sent. Where a response and a request are both
 ready for one link, the response is sent first, and a hold change goes ahead
 of an ack or a done.
 
-.. list-table:: Flit fields (most significant first)
+.. list-table:: Flit fields
    :header-rows: 1
+   :widths: 16 10 74
 
    * - Field
      - Bits
      - Meaning
    * - ``msg``
-     - 3
+     - 95:93
      - Message, see above.
    * - ``origin``
-     - 3
+     - 92:90
      - Instance id of the instance whose core issued the fence. A hold
        carries the sender's id.
    * - ``tag``
-     - 4
+     - 89:86
      - Fence tag, unique among the origin's broadcast fences that the tree
        has not completed for it. Below the root a fence is complete for its
        origin when its done arrives there, and at the root when its own
@@ -571,39 +862,40 @@ of an ack or a done.
        taken again from the next cycle, before the core response of the
        completed fence is valid.
    * - ``op``
-     - 2
-     - Fence instruction.
+     - 85:84
+     - Fence instruction, encoded as the request ``op``.
    * - ``virt``, ``rs1_x0``, ``rs2_x0``
-     - 3
+     - 83, 82, 81
      - Fence operand flags.
    * - ``vmid``
-     - 14
+     - 80:67
      - Current VMID of the issuing core.
    * - ``rs2``
-     - 16
+     - 66:51
      - rs2 operand.
    * - ``page``
-     - 38
+     - 50:13
      - Fenced page number, ``rs1[47:10]`` for hfence.gvma and ``rs1[49:12]``
        otherwise.
    * - ``hold``
-     - 1
+     - 12
      - Hold level of SDN_MSG_HOLD, zero otherwise.
    * - ``reserved``
-     - 12
+     - 11:0
      - Zero.
 
 Requests, acks and dones carry ``origin`` and ``tag``. Acks and dones carry
-nothing else, every other field is zero. Applies carry the fields of the
+nothing else, and every other field is zero. Applies carry the fields of the
 request unchanged.
 
 Tree protocol
    An instance takes an apply from its parent (the root takes the next
    request in rotation among its own and its children's) once it holds a
-   request-class credit toward every present child and has room for it. It
-   then sends the apply to its children and, unless it is the origin, places
-   it in its link buffer, where it waits for the rotating fence grant like a
-   core fence. The local apply of an instance is complete when its probes are
+   request-class credit toward every present child, has no response offered
+   to any of them, and has room for it. It then sends the apply to its
+   children and, unless it is the origin, places it in its link buffer of
+   four entries, where it waits for the rotating fence grant like a core
+   fence. The local apply of an instance is complete when its probes are
    done and every slice has drained it (see Old answers after retirement).
    The origin counts the completion of its own fence's local apply instead.
    An instance sends an ack for an apply once its local apply is complete,
@@ -621,10 +913,10 @@ Protocol errors
    A flit whose message does not belong to its class and direction, an ack
    for no outstanding apply or out of order, a done before its ack or out of
    order, a hold message that does not change the hold, a request from a
-   child that carries the receiver's own id, a flit on an unused port, a credit
-   pulse that would raise a counter above SDN_CREDITS, and a flit sent
-   without a credit are protocol errors. The block asserts on each of them
-   and does not recover.
+   child that carries the receiver's own id, a flit on an unused port, a
+   non-zero reserved field, a credit pulse that would raise a counter above
+   SDN_CREDITS, and a flit sent without a credit are protocol errors. The
+   block asserts on each of them and does not recover.
 
 Reset of a tree
    All instances of one tree must share one reset, asserted and released in
@@ -643,19 +935,22 @@ Straps
 
 .. list-table::
    :header-rows: 1
+   :widths: 20 10 70
 
    * - Field
      - Bits
      - Meaning
    * - ``instance_id``
-     - 3
+     - 5:3
      - Unique id of this instance in the tree.
    * - ``root``
-     - 1
+     - 2
      - This instance is the root, and its up-port is unused.
    * - ``child_present``
-     - 2
+     - 1:0
      - Child k is connected to down-port k.
+
+The straps must be stable whenever ``rst_ni`` is high.
 
 Reset
 -----
