@@ -1,0 +1,262 @@
+Dickite-TLB results
+===================
+
+The README gives the headline figures of every target. This document gives
+the secondary tables behind the synthesis, gate-level and layout figures, the
+reduced sizes that the gate-level check and the layout run at, and the
+conditions of the CI timing runs. The test figures are described with their
+tests in the verification plan.
+
+Synthesis
+---------
+
+``make synth`` synthesizes dkt_top at full size, with ABC mapping each unit
+submodule alone, and times the netlist at 2.6 ns and the slow corner before
+placement. Only data pins are timed, because the reset still fans out
+unbuffered. ``scripts/synth_report`` prints the figures from the flow's
+reports. The last run took 73 minutes of synthesis with a peak of 3.4 GB.
+Its RTL is the landed RTL with the L2 set-address rework, but without three
+later changes: the way RAMs' own write-enable gates, the walk caches' late
+kill and probe moved from the compare to the response register, and the G
+walk cache's hit held in one signal (the same logic).
+
+Worst slack is given by the unit of the endpoint, among the 20,000 worst
+endpoints of the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - Worst setup slack
+   * - dkt_l1
+     - 683,936
+     - 87,827
+     - 0
+     - +166.0 ps
+   * - dkt_l2
+     - 460,511
+     - 73,823
+     - 64
+     - above +207.2 ps
+   * - dkt_ctx
+     - 232,957
+     - 29,152
+     - 0
+     - above +207.2 ps
+   * - dkt_walk
+     - 135,701
+     - 18,457
+     - 0
+     - above +207.2 ps
+   * - dkt_vswc
+     - 116,622
+     - 14,047
+     - 0
+     - +11.5 ps
+   * - dkt_gtlb
+     - 60,725
+     - 10,218
+     - 8
+     - +143.4 ps
+   * - dkt_sdn
+     - 31,721
+     - 4,246
+     - 0
+     - above +207.2 ps
+   * - dkt_wsched
+     - 30,988
+     - 3,861
+     - 0
+     - above +207.2 ps
+   * - dkt_sdn_relookup
+     - 1,813
+     - 261
+     - 0
+     - above +207.2 ps
+   * - dkt_scrub
+     - 315
+     - 41
+     - 0
+     - above +207.2 ps
+
+The worst path of that run starts at the walk commit unit, crosses the L2
+fill register and the floor check of dkt_ctx, whose kill drives 43 loads at
+1,461 ps, and ends in the compare of dkt_vswc at its response register. The
+walk caches now gate only the hit at the response register with the kill
+and probe of the lookup cycle. This gives the same answer, because every
+match belongs to the lookup's own context and the probe masks are nested by
+level.
+
+Unit runs of the reworked units use the same flow, SDC and timing script
+with ``DESIGN_NAME`` set to the unit. Every port of a unit run carries the
+SDC's delay of 30% of the period, so a path from an input starts 780 ps
+late.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit run
+     - Cells
+     - Worst setup slack
+     - Worst path
+   * - dkt_l2_front
+     - 35,276
+     - +544.1 ps
+     - ``req_i`` through the epoch read to ``lookup_o``
+   * - dkt_l2_bank
+     - 57,395
+     - +633.9 ps
+     - ``ring_i`` through the bank arbitration to ``lookup_grant_o``
+   * - dkt_vswc
+     - 115,924
+     - +513.1 ps
+     - ``req_i`` through the compare to the response register
+   * - dkt_gtlb
+     - 60,534
+     - +416.0 ps
+     - ``req_i`` to ``scrub_ready_o``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path in a unit run
+     - Before
+     - After
+   * - dkt_vswc, ``kill_i.valid`` to the response register
+     - 894 ps
+     - 148 ps
+   * - dkt_vswc, ``va_probe_i.valid`` to the response register
+     - 1,042 ps
+     - 331 ps
+   * - dkt_gtlb, ``kill_i.valid`` to the response register
+     - 858 ps
+     - 375 ps
+   * - dkt_gtlb, ``gpa_probe_i.valid`` to the response register
+     - 894 ps
+     - 346 ps
+
+Reduced sizes
+-------------
+
+The define ``DKT_SMALL`` selects reduced sizes in ``rtl/dkt_pkg.sv`` for
+layout and gate-level simulation on one machine. Every unit is present at
+these sizes, and every replicated unit has at least two copies. Timing of the
+full-size block comes from ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Reduced
+   * - ``NUM_CORES`` (L1 slices)
+     - 8
+     - 4
+   * - ``L1_ENTRIES``
+     - 64
+     - 4
+   * - ``L1_SLOTS`` (miss slots per slice)
+     - 8
+     - 2
+   * - ``MISS_LANES``
+     - 4
+     - 2
+   * - ``NUM_WALKERS``
+     - 16
+     - 2
+   * - ``PENDING_DEPTH``
+     - 16
+     - 4
+   * - ``L2_WAYS``
+     - 8
+     - 4
+   * - ``L2_HUGE_ENTRIES``
+     - 32
+     - 4
+   * - ``VSWC_ENTRIES``
+     - 64
+     - 4
+   * - ``GWC_ENTRIES``
+     - 32
+     - 4
+   * - ``VMID_ENTRIES``
+     - 64
+     - 16
+   * - ``CTX_ENTRIES``
+     - 128
+     - 32
+
+The four L2 banks keep their 128 sets, because the bank and set functions of
+``dkt_l2_pkg`` are written for them, and the G-TLB keeps 128 sets of four
+ways. The L2 needs at least four ways for its tree PLRU, and
+``dkt_l2_collect`` needs at least two cores on each miss lane, so four cores
+and two lanes are the fewest that keep two lanes. The context table must hold
+more entries than there are pinning references (22 at these sizes). With 4
+VMID and 8 context entries, six ``dv/tb`` tests (``reset``, ``random``,
+``fence_random``, ``corners``, ``bank_storm`` and ``reset_walks``) stopped
+with no request taken or answered for 20,000 cycles. At the reduced sizes the
+RAM macros are 32 ``fakeram7_128x64`` in the L2 banks and 8 in the G-TLB.
+
+Gate-level check
+----------------
+
+``make gate`` checks the netlist of the reduced sizes, which it synthesizes
+with ``syn/config.mk`` and simulates with the ASAP7 TT cell models of the PDK
+and the RAM macro models of ``syn/fakeram_models.sv``. The reset check starts
+the Icarus simulation with every flop, RAM word, the reset and the data inputs
+unknown, holds reset for 8 cycles and then checks every valid, ready and
+credit output in each of the next 64 cycles. The op field of each core request
+is driven, because ``core_req_ready_o`` selects on it between the grant of the
+fence unit and the skid register. The README figures come from the steps of
+``make gate``, run one at a time.
+
+A run with the op left unknown as well failed on ``core_req_ready_o`` alone,
+which shows that the check sees an unknown output. That run was made at the
+earlier reduced sizes with 4 VMID and 8 context entries.
+
+Layout
+------
+
+The shootdown tree, the walk pipeline, the L2 banks and the G-TLB do not
+shrink with the reduced sizes, so the reduced block still synthesizes to
+317,002 cells, well past the 40,000 or so that route on one machine of 24 GB.
+``make pnr`` therefore lays the reduced design out unit by unit, with dkt_l1
+and dkt_l2 taken by their submodules: ``dkt_l2_bank``, ``dkt_l2_front``,
+``dkt_walk``, ``dkt_sdn``, ``dkt_gtlb``, ``dkt_l1_slice``,
+``dkt_l2_collect``, ``dkt_l2_huge``, ``dkt_l2_probe``, ``dkt_wsched``,
+``dkt_vswc``, ``dkt_scrub``, ``dkt_sdn_relookup`` and ``dkt_ctx``. dkt_ctx is
+the largest of them, at about 49,000 cells with its 32 context entries, and
+runs last. The 2,034 cells of dkt_l2 outside its submodules are timed only by
+``make synth``, and dkt_l1 and dkt_top hold no cells of their own.
+
+Every unit is laid out from ``syn/config.mk`` (``DKT_UNIT`` names the module)
+and ``syn/constraint.sdc``, which gives every input and output port a maximum
+delay of 780 ps and a minimum delay of 130 ps against the 2.6 ns clock, with
+50 ps of uncertainty. A register path to or from a port thus has 1,770 ps
+inside the unit, and a path through a unit from port to port has 990 ps.
+These delays assume that the other side of each port takes at most 780 ps, so
+a path between two units is covered only where that holds.
+
+A unit passes when every net is routed, the detailed router leaves no DRC
+violation, and the worst setup and hold slack are not negative at the slow
+(WC) and the fast (BC) corner, on parasitics extracted from the routed
+layout. ``scripts/pnr_report`` prints these figures for one unit and fails on
+a missing report or an unparsed line.
+
+CI times
+--------
+
+``bash .ci/run`` was timed on clean clones with an empty HOME. The eight-CPU
+run had the machine to itself and ran on the commit that added the two-CPU
+figures to the README. The two-CPU run (``taskset -c 0,1``, JOBS=2, those CPUs
+to itself) ran on an earlier commit, before M16 moved to its eqy proof and
+M19 was enabled on ``dv/unit/walk count``.
+
+On eight CPUs the longest builds of make test were ``dv/tree`` (389 s, 115 s
+of it in Verilator) and ``dv/tb`` (273 s, 117 s in Verilator), and the longest
+run was fence_random seed 3 (324 s against its limit of 600 s). The mutant
+runs are led by the nine rows on ``dv/tb``, each of which builds the whole
+testbench at ``-O0``.

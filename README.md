@@ -6,17 +6,37 @@ addresses to host-physical addresses under Sv39 and Sv48 over Sv39x4 and
 Sv48x4 (and bare at either stage), with Svnapot and Svpbmt, and kills a whole
 VM's or address space's translations with epoch-tagged lazy shootdown. One
 instance serves one eight-core cluster, and the instances of a die are joined
-by a shootdown tree.
+by a shootdown tree. The ports, encodings and ordering rules are specified in
+`doc/interface.rst`, and the design is described in `doc/architecture.rst`.
 
 ```
- core 0..7 ──► dkt_l1 (8 slices, 64 entries each) ──► dkt_l2 (4 SRAM banks x 128 x 8, 1G array)
-                 │  ▲                                     │ misses (4 lanes)
-                 │  └──── walk results ───────────────────┼──────────────┐
-                 ▼                                        ▼              │
-              dkt_ctx (VMID 64, context 128, epochs) ◄── dkt_wsched ──► dkt_walk (16 walkers)
-                 ▲                                                       │  │  │
-              dkt_sdn (fences) ── shootdown links                 dkt_vswc dkt_gtlb AXI4 read
-              dkt_scrub (sweeps L2 and G-TLB)
+                    core 0 .. core 7
+                         |     ^
+                         v     |
+   +---------------------------+------+        +------------------------+
+   | dkt_l1   8 slices x 64 entries,   |<------>| dkt_ctx  VMID 64,      |
+   |          8 miss slots each       |        | context 128, epochs    |
+   +-------+-----------------^--------+        +----^--------------^----+
+           | lookups         | hits, walk results   | kills,       | floors
+           v                 |                      | probes       |
+   +-------------------------+--------+        +----+-----+  +-----+-----+
+   | dkt_l2   4 SRAM banks 128 x 8,   |<-------+ dkt_sdn  |  | dkt_scrub |
+   |          32-entry 1G array       | probes | fences,  |  | sweeps L2 |
+   +-------+--------------------------+        | tree     |  | and G-TLB |
+           | misses, 4 lanes                   +----+-----+  +-----------+
+           v                                        |
+   +----------------------------------+        one up link, two down links
+   | dkt_wsched  merge, allocation    |        of the shootdown tree
+   +-------+-----------------^--------+
+           | starts          | results
+           v                 |
+   +-------------------------+--------+        +------------------------+
+   | dkt_walk  16 walkers, dkt_pte    |<------>| dkt_vswc, dkt_gtlb     |
+   |           checks, fill commit    |        | walk caches            |
+   +-------+--------------------------+        +------------------------+
+           | AXI4 read, 64-bit, 16 ids
+           v
+         memory
 ```
 
 ## Features
@@ -40,6 +60,7 @@ by a shootdown tree.
   translation has been looked up again twice because fences made its result
   stale.
 - AXI4 64-bit read master with 16 IDs, one per walker.
+- C header `include/dkt_regs.h` with the encodings seen at the ports.
 
 What is not yet done or not yet measured is listed under known issues below.
 
@@ -56,18 +77,18 @@ What is not yet done or not yet measured is listed under known issues below.
 | `dv/model/` | C reference model, reached over DPI |
 | `dv/rumur/` | Murphi models of the fence protocol |
 | `dv/mutants/` | mutant table |
-| `doc/` | interface, architecture, design review, test plan, fence models |
+| `doc/` | interface, architecture, design review, verification plan, fence models, results, build and test flow |
 | `syn/` | flow configuration, SDC, timing script and RAM macro models for the ASAP7 flow |
 | `include/` | C header with the port encodings |
 
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-rumur for the models and OpenROAD-flow-scripts for synthesis. `bash .ci/run`
-installs what is missing from apt and runs the checks that CI runs (lint,
-elab, test, coverage, formal, mutants). Lint, elab and formal are short and
-run beside make test. Coverage and mutants both take what make test leaves
-behind, so they follow it, and coverage runs beside mutants.
+rumur for the models and OpenROAD-flow-scripts for synthesis and layout.
+`bash .ci/run` installs what is missing from apt and runs the six CI targets
+(lint, elab, test, coverage, formal, mutants). `doc/flow.rst` describes how
+the builds share their jobs and how coverage and mutants reuse the runs of
+make test.
 
 | Command | What it does |
 |---|---|
@@ -82,51 +103,16 @@ behind, so they follow it, and coverage runs beside mutants.
 | `make pnr` | ASAP7 layout of every unit at the reduced sizes, timed at both corners (outside CI, `PNR_UNITS` to select) |
 | `make gate` | `dv/tb` smoke at the reduced sizes on the RTL and on the synthesized netlist, and the reset check from X in Icarus (outside CI) |
 
-`make test` starts the longest builds first (`dv/tree`, `dv/unit/walk`,
-`dv/tb`) and runs the tests of each directory as soon as its own build is
-done. Verilator runs, C++ compile jobs and test runs all take their slots
-from one GNU make jobserver of `JOBS` tokens, so a long build uses the jobs
-that the others leave free. A `BUILT` line gives the wall time of each
-build and the time spent in Verilator and in make.
-
-The four instances of the tree testbench share one model of `dkt_top`. It
-is verilated once from `dv/tree/block.f` with `--lib-create` and compiled
-into a library, while the testbench is verilated with the generated wrapper
-in place of the RTL. A flat build of the tree holds a copy of the whole
-design for each instance. A monitor bound into a unit of `dkt_top` in the
-tree is listed in `dv/tree/block.f`. The block is built without the
-testbench and without `--timing`, so such a monitor has no delays and
-reaches the testbench only through DPI-C. `dv/tb` holds one instance and is
-built flat, so its monitors call the testbench classes directly.
-
-Every model that make test builds counts line, branch and cover-property
-coverage of `rtl/` (the testbench carries no counters), and each run writes
-its data file beside its log. `make coverage`
-builds in the same folders, which costs nothing when make test has built the
-same sources, takes the data of every selected run that the last make test
-passed on that model, and runs only the others. `make mutants` takes the
-unmutated result of a test from the last make test when that run covered
-every seed of the test and came after the last change to a source. It
-starts every row at once on one jobserver of `JOBS` tokens, the `dv/tb`
-rows first, and compiles the mutated copies at `-O0` without coverage,
-because a mutant run is short and its build is not. Each run of a
-mutated copy gets three times the limit of a test, since an `-O0` model
-simulates about five times slower. A row whose test column names an eqy
-script (M16) runs that proof instead. M04 and M23 run on
-`dv/unit/ctx evict_pinned`, which kills both in a fraction of the time of
-resolve_evict. The rows in dkt_l1 and the L2 probe unit run on `dv/tb`,
-because no unit testbench holds those units.
-The models of make test are compiled at `-O1`, which took 73% of the
-compile time of `-Os` on the ctx unit testbench and simulated as fast,
-while `-O0` simulated five times slower.
+`make gate` and `make pnr` run at the reduced sizes that the define
+`DKT_SMALL` selects (four cores, two walkers and smaller arrays, listed in
+`doc/results.rst`). The reduced block is still 317,002 cells, so `make pnr`
+lays it out unit by unit from one `syn/config.mk` and one
+`syn/constraint.sdc`.
 
 ### Times
 
-`bash .ci/run` was timed on clean clones with an empty HOME. The eight-CPU
-run had the machine to itself and ran on the commit that added the two-CPU
-figures to this file. The two-CPU run (`taskset -c 0,1`, JOBS=2, those
-CPUs to itself) ran on an earlier commit, before M16 moved to its eqy proof
-and M19 was enabled on `dv/unit/walk count`.
+Wall times of `bash .ci/run` on clean clones with an empty HOME. The
+conditions of each run are given in `doc/results.rst`.
 
 | Target | Eight CPUs | Two CPUs |
 |---|---|---|
@@ -135,71 +121,6 @@ and M19 was enabled on `dv/unit/walk count`.
 | `make mutants` | 776 s | 1,695 s |
 | `make coverage` (beside make mutants) | 2 s | 5 s |
 | `bash .ci/run` | 1,539 s (26 min) | 3,954 s (66 min) |
-
-On eight CPUs the longest builds of make test were `dv/tree` (389 s, 115 s
-of it in Verilator) and `dv/tb` (273 s, 117 s in Verilator), and the
-longest run was fence_random seed 3 (324 s against its limit of 600 s). The
-mutant runs are led by the nine rows on `dv/tb`, each of which builds the
-whole testbench at `-O0`.
-
-## Reduced sizes
-
-The define `DKT_SMALL` selects reduced sizes in `rtl/dkt_pkg.sv` for layout
-and gate-level simulation on one machine. Every unit is present at these
-sizes, and every replicated unit has at least two copies. Timing of the
-full-size block comes from `make synth`.
-
-| Parameter | Full size | Reduced |
-|---|---|---|
-| `NUM_CORES` (L1 slices) | 8 | 4 |
-| `L1_ENTRIES` | 64 | 4 |
-| `L1_SLOTS` (miss slots per slice) | 8 | 2 |
-| `MISS_LANES` | 4 | 2 |
-| `NUM_WALKERS` | 16 | 2 |
-| `PENDING_DEPTH` | 16 | 4 |
-| `L2_WAYS` | 8 | 4 |
-| `L2_HUGE_ENTRIES` | 32 | 4 |
-| `VSWC_ENTRIES` | 64 | 4 |
-| `GWC_ENTRIES` | 32 | 4 |
-| `VMID_ENTRIES` | 64 | 16 |
-| `CTX_ENTRIES` | 128 | 32 |
-
-The four L2 banks keep their 128 sets, because the bank and set functions
-of `dkt_l2_pkg` are written for them, and the G-TLB keeps 128 sets of four
-ways. The L2 needs at least four ways for its tree PLRU, and
-`dkt_l2_collect` needs at least two cores on each miss lane, so four cores
-and two lanes are the fewest that keep two lanes. The context table must
-hold more entries than there are pinning references (22 at these sizes).
-With 4 VMID and 8 context entries, six `dv/tb` tests (`reset`, `random`,
-`fence_random`, `corners`, `bank_storm` and `reset_walks`) stopped with no
-request taken or answered for 20,000 cycles. At the reduced sizes the RAM
-macros are 32 `fakeram7_128x64` in the L2 banks and 8 in the G-TLB.
-
-The shootdown tree, the walk pipeline, the L2 banks and the G-TLB do not
-shrink with these sizes, so the reduced block still synthesizes to 317,002
-cells (`make gate`), well past the 40,000 or so that route on one machine
-of 24 GB.
-`make pnr` therefore lays the reduced design out unit by unit, with dkt_l1
-and dkt_l2 taken by their submodules: `dkt_l2_bank`, `dkt_l2_front`,
-`dkt_walk`, `dkt_sdn`, `dkt_gtlb`, `dkt_l1_slice`, `dkt_l2_collect`,
-`dkt_l2_huge`, `dkt_l2_probe`, `dkt_wsched`, `dkt_vswc`, `dkt_scrub`,
-`dkt_sdn_relookup` and `dkt_ctx`. dkt_ctx is the largest of them, at about
-49,000 cells with its 32 context entries, and runs last. The 2,034 cells of
-dkt_l2 outside its submodules are timed only by `make synth`, and dkt_l1
-and dkt_top hold no cells of their own. Every unit is laid out from
-`syn/config.mk` (`DKT_UNIT` names the module) and
-`syn/constraint.sdc`, which gives every input and output port a maximum
-delay of 780 ps and a minimum delay of 130 ps against the 2.6 ns clock, with
-50 ps of uncertainty. A register path to or from a port thus has 1,770 ps
-inside the unit, and a path through a unit from port to port has 990 ps.
-These delays assume that the other side of each port takes at most 780 ps,
-so a path between two units is covered only where that holds.
-
-A unit passes when every net is routed, the detailed router leaves no DRC
-violation, and the worst setup and hold slack are not negative at the slow
-(WC) and the fast (BC) corner, on parasitics extracted from the routed
-layout. `scripts/pnr_report` prints these figures for one unit and fails
-on a missing report or an unparsed line.
 
 ## Measured results
 
@@ -224,15 +145,6 @@ figures on `MEASURE` lines.
 | Random requests, 5% malformed PTEs, 1% AXI error responses | no mismatch, no hang | 200,000 requests, 73.7% translated, 1.05% of 83,930 read responses and 0.3% of PTE addresses with an error, no mismatch | `random` (seed 1) |
 | Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 73.5% translated, 1.2% of PTE addresses and 4.8% of 72,855 read responses with an error, no mismatch | `random` (seed 2) |
 
-Measured by `make coverage` (121 runs of the unit testbenches, every
-`dv/tree` run and a `dv/tb` subset, merged).
-
-| Figure | Target | Measured |
-|---|---|---|
-| Line coverage of `rtl/` | at least 90% | 100.0% (1,316 of 1,316) |
-| Branch coverage of `rtl/` | at least 90% | 99.0% (780 of 788) |
-| Cover properties and test plan cover points | every one hit | every one hit |
-
 Measured by the four-instance testbench, `make test UNIT=dv/tree`, on a tree
 of four instances two hops deep (root, two children, one grandchild).
 
@@ -245,15 +157,20 @@ of four instances two hops deep (root, two children, one grandchild).
 | Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound grown by the restart limit (19,264 to 31,936 cycles) | 671 to 1,327 | `restart_limit` |
 | Applies held by the root without their dones while broadcasts flood the tree and credits for flits up link 1 return after 64 cycles, and every fence answered afterwards | stops at 32, nothing lost, no hang | 32 for 292 and 433 cycles, every fence answered (1,970 to 2,342 cycles after the flood) | `bcast_apply_room` (seeds 1, 2) |
 
-`make synth` synthesizes dkt_top at full size, with ABC mapping each unit
-submodule alone, and times the netlist at 2.6 ns and the slow corner before
-placement. Only data pins are timed, because the reset still fans out
-unbuffered. `scripts/synth_report` prints the figures below from the flow's
-reports. The last run took 73 minutes of synthesis with a peak of 3.4 GB.
-Its RTL is the landed RTL with the L2 set-address rework, but without three
-later changes: the way RAMs' own write-enable gates, the walk caches' late
-kill and probe moved from the compare to the response register, and the G
-walk cache's hit held in one signal (the same logic).
+Measured by `make coverage` (121 runs of the unit testbenches, every
+`dv/tree` run and a `dv/tb` subset, merged). The figures by unit are in
+`doc/verification.rst`.
+
+| Figure | Target | Measured |
+|---|---|---|
+| Line coverage of `rtl/` | at least 90% | 100.0% (1,316 of 1,316) |
+| Branch coverage of `rtl/` | at least 90% | 99.0% (780 of 788) |
+| Cover properties and test plan cover points | every one hit | every one hit |
+
+Measured by `make synth` at full size, 2.6 ns and the slow corner, before
+placement, printed by `scripts/synth_report`. The run predates three later
+RTL changes, and the figures by unit and the unit runs of the changed units
+are in `doc/results.rst`.
 
 | Figure | Measured |
 |---|---|
@@ -262,56 +179,7 @@ walk cache's hit held in one signal (the same logic).
 | RAM macros (fakeram7_128x64) | 72 (64 in the L2 banks, 8 in the G-TLB) |
 | Worst setup slack | +11.5 ps (no failing endpoint) |
 
-Worst slack is given by the unit of the endpoint, among the 20,000 worst
-endpoints of the block.
-
-| Unit | Cells | Area (um2) | Macros | Worst setup slack |
-|---|---|---|---|---|
-| dkt_l1 | 683,936 | 87,827 | 0 | +166.0 ps |
-| dkt_l2 | 460,511 | 73,823 | 64 | above +207.2 ps |
-| dkt_ctx | 232,957 | 29,152 | 0 | above +207.2 ps |
-| dkt_walk | 135,701 | 18,457 | 0 | above +207.2 ps |
-| dkt_vswc | 116,622 | 14,047 | 0 | +11.5 ps |
-| dkt_gtlb | 60,725 | 10,218 | 8 | +143.4 ps |
-| dkt_sdn | 31,721 | 4,246 | 0 | above +207.2 ps |
-| dkt_wsched | 30,988 | 3,861 | 0 | above +207.2 ps |
-| dkt_sdn_relookup | 1,813 | 261 | 0 | above +207.2 ps |
-| dkt_scrub | 315 | 41 | 0 | above +207.2 ps |
-
-The worst path of that run starts at the walk commit unit, crosses the L2
-fill register and the floor check of dkt_ctx, whose kill drives 43 loads at
-1,461 ps, and ends in the compare of dkt_vswc at its response register. The
-walk caches now gate only the hit at the response register with the kill
-and probe of the lookup cycle, which is the same answer because every match
-belongs to the lookup's own context and the probe masks are nested by
-level. Unit runs of the reworked units, with the same flow, SDC and timing
-script and `DESIGN_NAME` set to the unit, give the figures below. Every
-port of a unit run carries the SDC's delay of 30% of the period, so a path
-from an input starts 780 ps late.
-
-| Unit run | Cells | Worst setup slack | Worst path |
-|---|---|---|---|
-| dkt_l2_front | 35,276 | +544.1 ps | `req_i` through the epoch read to `lookup_o` |
-| dkt_l2_bank | 57,395 | +633.9 ps | `ring_i` through the bank arbitration to `lookup_grant_o` |
-| dkt_vswc | 115,924 | +513.1 ps | `req_i` through the compare to the response register |
-| dkt_gtlb | 60,534 | +416.0 ps | `req_i` to `scrub_ready_o` |
-
-| Path in a unit run | Before | After |
-|---|---|---|
-| dkt_vswc, `kill_i.valid` to the response register | 894 ps | 148 ps |
-| dkt_vswc, `va_probe_i.valid` to the response register | 1,042 ps | 331 ps |
-| dkt_gtlb, `kill_i.valid` to the response register | 858 ps | 375 ps |
-| dkt_gtlb, `gpa_probe_i.valid` to the response register | 894 ps | 346 ps |
-
-`make gate` checks the netlist of the reduced sizes (`DKT_SMALL`), which
-it synthesizes with `syn/config.mk` and simulates with the ASAP7 TT cell
-models of the PDK and the RAM macro models of `syn/fakeram_models.sv`. The
-reset check starts the Icarus simulation with every flop, RAM word, the
-reset and the data inputs unknown, holds reset for 8 cycles and then checks
-every valid, ready and credit output in each of the next 64 cycles. The op
-field of each core request is driven, because `core_req_ready_o` selects on
-it between the grant of the fence unit and the skid register. The figures
-below come from the steps of `make gate`, run one at a time.
+Measured by `make gate` at the reduced sizes, its steps run one at a time.
 
 | Figure | Measured |
 |---|---|
@@ -322,14 +190,10 @@ below come from the steps of `make gate`, run one at a time.
 | `dv/tb` smoke on the synthesized netlist | not yet measured (see known issues) |
 | Control outputs unknown after reset from X (Icarus) | none in 64 cycles |
 
-A run with the op left unknown as well failed on `core_req_ready_o` alone,
-which shows that the check sees an unknown output. That run was made at
-the earlier reduced sizes with 4 VMID and 8 context entries.
-
-`make pnr` has laid out two units to the end so far at the reduced sizes
-(`make pnr PNR_UNITS="dkt_walk dkt_l2_front"`, printed by
-`scripts/pnr_report`). `dkt_l2_front` passes. `dkt_walk` fails on hold at
-the fast corner. The other twelve units have not been laid out.
+Measured by `make pnr PNR_UNITS="dkt_walk dkt_l2_front"` at the reduced
+sizes, printed by `scripts/pnr_report`. `dkt_l2_front` passes. `dkt_walk`
+fails on hold at the fast corner. The other twelve units have not been laid
+out.
 
 | Figure | dkt_walk | dkt_l2_front |
 |---|---|---|
@@ -341,17 +205,15 @@ the fast corner. The other twelve units have not been laid out.
 
 ## Known issues
 
-The test runner reads `dv/known_issues.txt`. A listed test still runs in
-every `make test`, and its run counts as known only when every error line it
-prints matches the listed pattern, so any other mismatch, hang or assertion
-still fails.
+A test listed in `dv/known_issues.txt` still runs in every `make test` and
+fails on any error that its pattern does not match.
 
 | Issue | Reason |
 |---|---|
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
-| Whole-block timing of the landed RTL | The last `make synth` (+11.5 ps) predates the walk-cache and way-RAM changes above, which were timed in unit runs only. The kill from the floor check of dkt_ctx still drives 43 loads unbuffered before placement, and its 64 loads are not duplicated. |
+| Whole-block timing of the landed RTL | The last `make synth` (+11.5 ps) predates the walk-cache and way-RAM changes, which were timed in unit runs only. The kill from the floor check of dkt_ctx still drives 43 loads unbuffered before placement, and its 64 loads are not duplicated. |
 | Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The layout of `make pnr` covers the reduced sizes only, unit by unit. |
-| Layout of the whole block | The reduced block is about 250,000 cells, so it is laid out unit by unit (see reduced sizes), and the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Of the 14 units only dkt_walk and dkt_l2_front have been laid out to the end, and dkt_walk misses hold at the fast corner (-5.2 ps on 42 endpoints). |
+| Layout of the whole block | The reduced block is 317,002 cells, so it is laid out unit by unit, and the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Of the 14 units only dkt_walk and dkt_l2_front have been laid out to the end, and dkt_walk misses hold at the fast corner (-5.2 ps on 42 endpoints). |
 | Gate-level smoke | The Verilator build of `dv/tb` on the 317,002-cell netlist with the ASAP7 cell models ran for over an hour on a shared machine without finishing, so `make gate` has not yet given the netlist smoke figure. Its other steps pass. |
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
 | Mutants | Every one of the 30 rows is enabled. Two rows are waived as equivalent, each proved by eqy at reduced sizes (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
@@ -359,3 +221,5 @@ still fails.
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
 | L2 probe window guard | The L2 suppresses a hit while a queued probe covers its page. `fence_probe_guard` fences a page while two cores look it up and finds no stale answer, but in its runs no lookup made after the probe was issued reached the bank before the probe (the longest probe wait is 13 cycles), so the suppression itself is not shown at the ports. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
+
+## Release
