@@ -841,8 +841,68 @@ Unit testbenches
 Formal
 ------
 
-``make formal`` proves the common library with SymbiYosys at small sizes.
-Each proof wraps one module in dv/formal with a reference written beside it
+``make formal`` runs every task of the ten SymbiYosys files in dv/formal, then
+builds the same wrappers in Verilator and runs their properties as concurrent
+assertions on random stimulus. The table lists each file. A k-induction that
+closes is a proof for every depth, so only the cover run is bounded. The
+sizes and properties of each proof are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 18 38
+
+   * - File
+     - Module
+     - Engine and depth
+     - Left out
+   * - dkt_fifo.sby
+     - dkt_fifo
+     - abc pdr, unbounded
+     - other widths and depths
+   * - dkt_rr_arb.sby
+     - dkt_rr_arb
+     - abc pdr, unbounded
+     - the widths that the block uses (3 to 128)
+   * - dkt_age_matrix.sby
+     - dkt_age_matrix
+     - abc pdr, unbounded
+     - other widths
+   * - dkt_reduce.sby
+     - dkt_prefix_or, dkt_find_first, dkt_any_match, dkt_all_done
+     - abc pdr, unbounded
+     - widths above 13
+   * - dkt_wsched.sby
+     - dkt_wsched, dkt_wsched_merge
+     - abc pdr, unbounded
+     - the block's sizes, and the surroundings listed under Unit proofs
+   * - dkt_walk_issue.sby
+     - dkt_walk_issue
+     - abc pdr, unbounded
+     - everything of dkt_walk but the read flags
+   * - dkt_ctx_epochs.sby
+     - dkt_ctx_epochs
+     - abc pdr, unbounded
+     - the block's sizes, the tables, the real scrubber and the arrays
+   * - dkt_sdn_link.sby
+     - dkt_sdn_link_tx, dkt_sdn_link_rx
+     - abc pdr, unbounded
+     - the items listed under Shootdown link and tracker
+   * - dkt_sdn_track.sby
+     - dkt_sdn_track
+     - smtbmc yices, k-induction of length 6, unbounded
+     - the items listed under Shootdown link and tracker
+   * - dkt_unit_cover.sby
+     - the dkt_wsched, dkt_walk_issue and dkt_ctx_epochs wrappers
+     - smtbmc yices, cover to a depth of 24 cycles
+     - proves no property, it shows that each case is reached
+
+None of the proofs covers more than the module it wraps. The fence protocol
+across units and instances is checked by the rumur models and by simulation.
+
+Library proofs
+~~~~~~~~~~~~~~
+
+Each library proof wraps one module in dv/formal with a reference written beside it
 (a shift-register queue for the FIFO, an oldest-first list of slots for the
 age matrix, plain loops for the reductions) and asserts equality with it
 every cycle. Reset is asserted in the first cycle and is free afterwards, so
@@ -908,8 +968,9 @@ than a pass, including a time-out of fifteen minutes or a missing tool.
 
 A planted fault in a copy of each module was caught by its proof: the FIFO
 read pointer wrapping to one, the age matrix ordering simultaneous
-allocations the other way round. The library proofs say nothing about the
-units that use the library.
+allocations the other way round. The library proofs hold at the widths
+above only and say nothing about the units that use the library, which use
+these modules at larger widths and are covered there by simulation.
 
 Unit proofs
 ~~~~~~~~~~~
@@ -1091,7 +1152,7 @@ that it is never waited for.
        (SendHasCredit, CounterExact, CreditNoOverflow, ConsumedWasSent,
        CreditsConserved)
      - dkt_sdn_link_tx, dkt_sdn_link_rx
-     - CREDITS 2, 3 and 4 with LATENCY 0, 1 and 2
+     - CREDITS 2 with LATENCY 0, 3 with 1, and 4 with 2
      - prove, unbounded
      - pass
    * - Exactly one credit pulse of the class comes back in the cycle after
@@ -1184,8 +1245,8 @@ and run in dv/unit/sdn and both top-level testbenches.
        LocalDoneLive)
 
 The properties that need the reference run as concurrent assertions in
-tb_formal, which drives three links (CREDITS 2, 3 and 4 with LATENCY 0, 1
-and 2) and four trackers (DEPTH 2 at the root with both children, DEPTH 4
+tb_formal, which drives three links (CREDITS 2 with LATENCY 0, 3 with 1, and
+4 with 2) and four trackers (DEPTH 2 at the root with both children, DEPTH 4
 with one child, DEPTH 4 with none, and DEPTH 32 with both) from tb_formal_sdn.
 
 These proofs leave out the following:
@@ -1410,7 +1471,9 @@ property was not reached.
 Not yet run
 -----------
 
-Layout and the gate-level check have not been run. ``make coverage`` leaves
-out the four-instance testbench and the long top-level lines listed above.
+``make pnr`` has laid out two of the fourteen units, and ``make gate`` has
+not yet given the smoke run on the synthesized netlist. ``make coverage``
+leaves out the lines of ``dv/tb`` and ``dv/unit/walk`` that its run list does
+not name.
 
 The README's known issues list names every test that fails and why.
