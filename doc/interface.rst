@@ -252,7 +252,8 @@ Encodings
 ---------
 
 The header ``include/dkt_regs.h`` gives every value below, the response
-permission bits and the flit field positions as ``DKT_`` macros.
+permission bits, the flit field positions, the credit bits and the strap
+positions as ``DKT_`` macros.
 ``dv/unit/regs`` checks each of them against ``dkt_pkg`` in both directions.
 
 .. list-table::

@@ -835,8 +835,9 @@ Unit testbenches
        G walk cache, the lookup hold during a GPA probe, scrub and epoch wrap.
    * - dv/unit/regs
      - Every value of the register header in ``include/``, compiled as C,
-       against the encodings and flit field positions of ``dkt_pkg``, in
-       both directions, so a value missing from either side also fails.
+       against the encodings, flit field positions, credit bits and strap
+       positions of ``dkt_pkg``, in both directions, so a value missing from
+       either side also fails.
 
 Formal
 ------

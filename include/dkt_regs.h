@@ -71,4 +71,14 @@
 #define DKT_MSG_DONE 3u
 #define DKT_MSG_HOLD 4u
 
+/* shootdown credit pulses, bit per message class, and credits per class */
+#define DKT_CREDIT_REQUEST_BIT 0u
+#define DKT_CREDIT_RESPONSE_BIT 1u
+#define DKT_SDN_CREDITS 4u
+
+/* straps, bit positions in strap_i */
+#define DKT_STRAP_INSTANCE_LSB 3u
+#define DKT_STRAP_ROOT_BIT 2u
+#define DKT_STRAP_CHILD_LSB 0u
+
 #endif

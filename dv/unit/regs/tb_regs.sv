@@ -16,6 +16,13 @@ module tb_regs;
     return -1;
   endfunction
 
+  function automatic int strap_lsb(strap_t strap);
+    for (int bit_index = 0; bit_index < $bits(strap_t); bit_index++) begin
+      if (strap[bit_index]) return bit_index;
+    end
+    return -1;
+  endfunction
+
   function automatic int perm_bit(perm_t perm);
     return int'(4'(perm));
   endfunction
@@ -23,6 +30,7 @@ module tb_regs;
   task automatic package_values();
     sdn_flit_t flit;
     perm_t perm;
+    strap_t strap;
 
     expected["OP_TRANSLATE"] = int'(OP_TRANSLATE);
     expected["OP_SFENCE_VMA"] = int'(OP_SFENCE_VMA);
@@ -108,6 +116,20 @@ module tb_regs;
     expected["MSG_ACK"] = int'(SDN_MSG_ACK);
     expected["MSG_DONE"] = int'(SDN_MSG_DONE);
     expected["MSG_HOLD"] = int'(SDN_MSG_HOLD);
+
+    // credit classes and strap fields
+    expected["CREDIT_REQUEST_BIT"] = int'(SDN_CLASS_REQUEST);
+    expected["CREDIT_RESPONSE_BIT"] = int'(SDN_CLASS_RESPONSE);
+    expected["SDN_CREDITS"] = int'(SDN_CREDITS);
+    strap = '0;
+    strap.instance_id = 1;
+    expected["STRAP_INSTANCE_LSB"] = strap_lsb(strap);
+    strap = '0;
+    strap.root = 1'b1;
+    expected["STRAP_ROOT_BIT"] = strap_lsb(strap);
+    strap = '0;
+    strap.child_present = 1;
+    expected["STRAP_CHILD_LSB"] = strap_lsb(strap);
   endtask
 
   initial begin
