@@ -675,9 +675,9 @@ order.
        bounded from its own handshake, and each is answered once complete,
        in any order.
    * - Two fences on one context
-     - Both take effect, each from its own handshake. An epoch that no fill
-       has used since its last advance is not advanced again, which cannot
-       be seen at the ports.
+     - Both take effect, each by the rule of its own form. An epoch that no
+       fill has used since its last advance is not advanced again, which
+       cannot be seen at the ports.
    * - A broadcast apply and a local fence in one instance
      - The apply waits in the link buffer and competes with the cores in the
        rotation. Their order is free. Each takes effect two cycles after the
@@ -690,8 +690,9 @@ order.
      - It is parked and retried. Other fences go on, and acks still leave the
        instance in the root's order.
    * - A fence and a response held back by a core
-     - The fence is not answered until every response that was valid on a
-       port of its instance when it took effect has been accepted.
+     - The fence is not answered while a response that it covers, valid on
+       a port of its instance when the fence took effect, waits to be
+       accepted (see Old answers after retirement).
    * - A table change and a translation
      - Either version is allowed until a fence that covers the change takes
        effect (see Table changes).
@@ -710,7 +711,9 @@ order.
    * - An AXI error response
      - The walk that issued the read ends with an access fault, fills
        nothing, and answers every request attached to it with that fault.
-       The next request for the page walks again.
+       A walk that a fence restarted while the read was outstanding discards
+       the beat and walks again instead. The next request for the page walks
+       again.
    * - Reset with requests, reads or fences in flight
      - Everything in flight is abandoned and never answered (see Reset).
        Every array is empty after reset, so no translation cached before the
