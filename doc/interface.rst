@@ -790,9 +790,10 @@ Each link direction carries at most one 96-bit flit per cycle (``valid`` and
 bit per message class (bit 0 for the request class, bit 1 for the response
 class). A pulse returns one credit of its class. A sender starts with
 SDN_CREDITS (4) credits per class after reset, spends one for every flit of
-that class and never sends a flit without a credit. A receiver has
-SDN_CREDITS buffers per class. Flit and credit outputs are registered, so a
-flit is valid in the cycle after the sender decides to send it.
+that class and never sends a flit without a credit. A receiver buffers up to
+SDN_CREDITS request-class flits and consumes response-class flits on arrival.
+Flit and credit outputs are registered, so a flit is valid in the cycle after
+the sender decides to send it.
 
 .. list-table:: Messages
    :header-rows: 1
