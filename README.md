@@ -14,11 +14,11 @@ by a shootdown tree. The ports, encodings and ordering rules are specified in
                          |     ^
                          v     |
    +---------------------------+------+        +------------------------+
-   | dkt_l1   8 slices x 64 entries,   |<------>| dkt_ctx  VMID 64,      |
+   | dkt_l1   8 slices x 64 entries,  |<------>| dkt_ctx  VMID 64,      |
    |          8 miss slots each       |        | context 128, epochs    |
    +-------+-----------------^--------+        +----^--------------^----+
-           | lookups         | hits, walk results   | kills,       | floors
-           v                 |                      | probes       |
+           | lookups         | L2 hits              | fences       | floors
+           v                 |                      |              |
    +-------------------------+--------+        +----+-----+  +-----+-----+
    | dkt_l2   4 SRAM banks 128 x 8,   |<-------+ dkt_sdn  |  | dkt_scrub |
    |          32-entry 1G array       | probes | fences,  |  | sweeps L2 |
@@ -26,7 +26,8 @@ by a shootdown tree. The ports, encodings and ordering rules are specified in
            | misses, 4 lanes                   +----+-----+  +-----------+
            v                                        |
    +----------------------------------+        one up link, two down links
-   | dkt_wsched  merge, allocation    |        of the shootdown tree
+   | dkt_wsched  merge, allocation,   |        of the shootdown tree
+   |             results to slices    |
    +-------+-----------------^--------+
            | starts          | results
            v                 |
