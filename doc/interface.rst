@@ -197,8 +197,8 @@ Core request
    * - ``hgatp``
      - 63:0
      - hgatp in CSR layout (mode 63:60, zero 59:58, VMID 57:44, PPN 43:0).
-       Ignored by translations when ``virt`` is clear. Every fence takes its
-       current VMID from it.
+       Ignored by translations when ``virt`` is clear. hfence.vvma, and
+       sfence.vma with ``virt`` set, take the current VMID from it.
 
 The satp modes accepted are bare, Sv39 and Sv48. The hgatp modes accepted are
 bare, Sv39x4 and Sv48x4. Other mode values, and an ``access`` of 3, must not
