@@ -45,5 +45,6 @@ export CORE_MARGIN = 10
 export PLACE_DENSITY = 0.55
 
 # Hold is repaired on estimated wires, and routed wires at the fast corner came out up to 5.2 ps
-# short of it, so the repair aims 20 ps above zero.
-export HOLD_SLACK_MARGIN = 20
+# short of it, so the repair aims 10 ps above zero. A 20 ps aim needs more hold buffers than the
+# resizer may add to the smallest units.
+export HOLD_SLACK_MARGIN = 10
