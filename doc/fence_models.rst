@@ -161,7 +161,7 @@ Each rule below holds in both models as they stand. Removing any of the rules ma
 16. An instance acks an apply only when its own apply is complete and every present child has acked it. The root completes an apply on the same condition.
 17. The origin does not apply its own fence when the apply comes back. It counts the completion of the apply made at the handshake.
 18. Acks leave each instance in apply order and dones follow the same order, so a child's acks are matched by a count, and a done by the oldest acked entry.
-19. Responses are consumed on arrival and their credits return at once. An instance takes an apply only with a request credit toward every present child and room for it, and the fence unit never waits for a credit because the own-request queue has one entry per tag.
+19. Responses are consumed on arrival, and their credits return without waiting on anything else (dkt_sdn returns each in the cycle after its flit arrives). An instance takes an apply only with a request credit toward every present child and room for it, and the fence unit never waits for a credit because the own-request queue has one entry per tag.
 20. An instance sends the OR of its own restart hold and its children's last holds up when it changes, the root sends that OR of the whole tree down, and every instance holds new core fences while its own hold, a child's hold or its parent's hold is raised. Hold changes go ahead of acks and dones on a link.
 
 Failing cases and directed tests
