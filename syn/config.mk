@@ -44,7 +44,7 @@ export CORE_UTILIZATION = 40
 export CORE_MARGIN = 10
 export PLACE_DENSITY = 0.55
 
-# Hold is repaired on estimated wires, and routed wires at the fast corner came out up to 5.2 ps
-# short of it, so the repair aims 10 ps above zero. A 20 ps aim needs more hold buffers than the
-# resizer may add to the smallest units.
-export HOLD_SLACK_MARGIN = 10
+# Hold is repaired on estimated wires to zero slack. Routed wires left dkt_walk 5.2 ps short of it
+# at the fast corner, so that unit aims 10 ps above zero. The other units keep no margin, because
+# the resizer then runs out of hold buffers on small units whose inputs reach flops directly.
+export HOLD_SLACK_MARGIN = $(if $(filter dkt_walk,$(DKT_UNIT)),10,0)
