@@ -111,6 +111,7 @@ module dkt_ctx_epochs_formal #(
   assert property (@(posedge clk_i) !rst_ni || u_epochs.snapshot_in_window == '1);
 
   // against the watched entry
+  // NoAdvanceOntoLive is also in the unit, behind SYNTHESIS, which this proof defines
   NoAdvanceOntoLive :
   assert property (@(posedge clk_i) !rst_ni || !held_q || !advance[watch_q]
                    || current + EPOCH_BITS'(1) != held_epoch_q);

@@ -90,6 +90,7 @@ module dkt_walk_issue_formal #(
   assert property (@(posedge clk_i) !rst_ni || u_issue.answer_open);
 
   // at the port
+  // OneReadPerId is also in the unit, behind SYNTHESIS, which this proof defines
   OneReadPerId :
   assert property (@(posedge clk_i) !rst_ni || !sent || !open_q[sent_id]);
   SentIdInRange :

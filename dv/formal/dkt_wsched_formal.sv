@@ -228,6 +228,7 @@ module dkt_wsched_formal
   assert property (@(posedge clk_i) !rst_ni || u_sched.start_from_pending);
 
   // against the reference
+  // OwnedExact and OwnerKeyMatches are also in the unit, behind SYNTHESIS, which this proof defines
   OwnedExact :
   assert property (@(posedge clk_i) !rst_ni || u_sched.owned_q == owned_q);
   ReleaseOwned :

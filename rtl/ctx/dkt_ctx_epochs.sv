@@ -120,4 +120,55 @@ module dkt_ctx_epochs
   `DKT_ASSERT_KNOWN(NoteValidKnown, note_valid_i)
   `DKT_ASSERT_KNOWN(CandKnown, cand_i)
 
+  // Values an SRAM entry may still hold, per register. A fill note makes the current value
+  // live, and a sweep keeps only the values that were current at some point while it ran,
+  // because an entry stale at the visit of its set is removed.
+`ifndef SYNTHESIS
+  localparam int VALUES = 2 ** EPOCH_BITS;
+
+  logic sweeping_q;
+  logic [ENTRIES-1:0][VALUES-1:0] live_q;
+  logic [ENTRIES-1:0][VALUES-1:0] seen_q;
+  logic [ENTRIES-1:0] onto_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweeping_q <= 1'b0;
+    end else if (sweep_start_i) begin
+      sweeping_q <= 1'b1;
+    end else if (sweep_done_i) begin
+      sweeping_q <= 1'b0;
+    end
+  end
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_live
+    logic [EPOCH_BITS-1:0] next_epoch;
+
+    assign next_epoch = epoch_q[entry] + EPOCH_BITS'(1);
+    assign onto_live[entry] = advance_o[entry] && live_q[entry][next_epoch];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_q[entry] <= '0;
+        seen_q[entry] <= '0;
+      end else begin
+        if (sweeping_q && sweep_done_i) begin
+          live_q[entry] <= live_q[entry] & (seen_q[entry] | (VALUES'(1) << epoch_q[entry]));
+        end
+        if (note_hit[entry]) begin
+          live_q[entry][epoch_q[entry]] <= 1'b1;
+        end
+
+        if (sweep_start_i) begin
+          seen_q[entry] <= VALUES'(1) << epoch_q[entry];
+        end else if (sweeping_q) begin
+          seen_q[entry][epoch_q[entry]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  `DKT_ASSERT(NoAdvanceOntoLive, onto_live == '0)
+`endif
+
 endmodule

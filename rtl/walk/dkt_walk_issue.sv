@@ -96,4 +96,27 @@ module dkt_walk_issue #(
   `DKT_ASSERT(TakenWasRequested, (taken_o & ~req_i) == '0)
   `DKT_ASSERT_KNOWN(ReadyKnown, ready_i)
 
+  // requests open at the port, by the requester that taken_o named
+`ifndef SYNTHESIS
+  logic port_sent;
+  logic [WIDTH-1:0] port_holder_q;
+  logic [WIDTH-1:0] port_open_q;
+
+  assign port_sent = valid_o && ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_holder_q <= '0;
+      port_open_q   <= '0;
+    end else begin
+      if (taken_o != '0) begin
+        port_holder_q <= taken_o;
+      end
+      port_open_q <= (port_open_q & ~answered) | (port_sent ? port_holder_q : '0);
+    end
+  end
+
+  `DKT_ASSERT(OneReadPerId, !port_sent || (port_holder_q & port_open_q) == '0)
+`endif
+
 endmodule

@@ -431,6 +431,60 @@ module dkt_wsched
   `DKT_ASSERT(StartOnFreeWalker, start_on_free)
   `DKT_ASSERT(StartFromPending, start_from_pending)
 
+  // slot owners and keys rebuilt from the ports
+`ifndef SYNTHESIS
+  logic [SLOTS-1:0] port_accepted;
+  logic [SLOTS-1:0] port_released;
+  logic [SLOTS-1:0] port_owned_q;
+  miss_key_t [SLOTS-1:0] port_key_q;
+  logic [SLOTS-1:0] owner_key_matches;
+
+  always_comb begin
+    port_accepted = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (miss_valid_i[lane] && miss_ready_o[lane]) begin
+        port_accepted |= SLOTS'(1) << {miss_i[lane].core, miss_i[lane].slot};
+      end
+    end
+  end
+
+  assign port_released = bcast_o.valid ? SLOTS'(bcast_o.slots) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_owned_q <= '0;
+    end else begin
+      port_owned_q <= (port_owned_q & ~port_released) | port_accepted;
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_port_slot
+    miss_key_t key_d;
+    miss_key_t owner_key;
+
+    always_comb begin
+      key_d = port_key_q[slot];
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (miss_valid_i[lane] && miss_ready_o[lane]
+            && {miss_i[lane].core, miss_i[lane].slot} == (CORE_W + SLOT_W)'(slot)) begin
+          key_d = '{ctx_idx: miss_i[lane].ctx_idx, vpn: miss_i[lane].vpn};
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      port_key_q[slot] <= key_d;
+    end
+
+    assign owner_key = owner_q[slot].pending ? pending_key_q[owner_q[slot].index[PENDING_BITS-1:0]]
+                                             : walker_key_q[owner_q[slot].index[WALKER_BITS-1:0]];
+    assign owner_key_matches[slot] = !port_owned_q[slot] || owner_key == port_key_q[slot];
+  end
+
+  `DKT_ASSERT(OwnedExact, owned_q == port_owned_q)
+  `DKT_ASSERT(OwnerKeyMatches, owner_key_matches == '1)
+`endif
+
   // start and broadcast
   `DKT_ASSERT(StartStable, start_valid_o && !start_ready_i |=> start_valid_o && $stable(start_o))
   `DKT_ASSERT(BroadcastHasSlots, bcast_o.valid |-> bcast_o.slots != '0)
