@@ -924,9 +924,14 @@ proofs run small and the block is unchanged. A property that a unit can state
 on its own is computed into a named signal of the unit (``owner_live``,
 ``sent_once``, ``snapshot_in_window`` and the like). The unit asserts it with
 its own macros, so it runs in every unit and top-level test, and the wrapper
-asserts the same signal by hierarchical reference. A property that needs a
-reference is kept in the wrapper. Renaming one of these signals breaks the
-proof, which then fails to elaborate.
+asserts the same signal by hierarchical reference. Renaming one of these
+signals breaks the proof, which then fails to elaborate. A property that
+needs a reference is asserted twice. The wrapper builds its reference from
+the environment that it drives. The unit builds one of its own from its
+ports, in code that is compiled only while SYNTHESIS is undefined, and
+asserts the property with its macros, so it also runs in every unit and
+top-level test. The proofs read the units with SYNTHESIS defined, which
+leaves the units' copies out of them.
 
 .. list-table::
    :header-rows: 1
@@ -956,7 +961,7 @@ proof, which then fails to elaborate.
        is accepted and removes it when a result broadcast names it, the
        broadcast names owned slots only, and the record that owns a slot
        holds that slot's own key (OwnedExact, ReleaseOwned, OwnerKeyMatches)
-     - dkt_wsched, wrapper
+     - dkt_wsched, wrapper and unit
      - see below
      - prove, unbounded
      - pass
@@ -971,7 +976,7 @@ proof, which then fails to elaborate.
        sent and answered at the port. A walker is taken only when it wants a
        read, is not poisoned and waits for none, and every R beat finds its
        walker waiting (OneReadPerId, TakenWanted, AnswerAwaited)
-     - dkt_walk_issue, wrapper
+     - dkt_walk_issue, wrapper and unit
      - WIDTH 4, 5 and 16
      - prove, unbounded
      - pass
@@ -986,7 +991,7 @@ proof, which then fails to elaborate.
        entry's epoch lies in the window from the floor to the current epoch,
        and a live entry that holds the current epoch has the used bit set
        (NoAdvanceOntoLive, LiveWithinWindow, CurrentLiveIsUsed)
-     - dkt_ctx_epochs, wrapper
+     - dkt_ctx_epochs, wrapper and unit
      - ENTRIES 2 and EPOCH_BITS 3, ENTRIES 3 and EPOCH_BITS 4
      - prove, unbounded
      - pass
@@ -1029,6 +1034,21 @@ Each wrapper builds its environment as follows.
   entry at least once. A fence applies only while ``block_o`` is low. The
   arrays drop a fill whose epoch moved before its write, so the entry is
   taken as live from its note on.
+
+The references inside the units are built as follows.
+
+* dkt_wsched. A slot is owned from the cycle after its miss handshake at a
+  lane until the cycle after a result broadcast names it, and its key is
+  the context index and page of that miss (OwnedExact, OwnerKeyMatches).
+* dkt_walk_issue. The requester named by ``taken_o`` is recorded with the
+  output register, a send opens it and an answer with its index closes it
+  (OneReadPerId). In dkt_walk the index is the walker number, which is also
+  the ARID, so on the AR port this is the property of the wrapper.
+* dkt_ctx_epochs. Each register keeps the set of epoch values that an SRAM
+  entry may still hold. A current fill note adds the current value. A sweep
+  keeps only the values that were current at some cycle from its start to
+  its done, because an entry whose epoch is stale at the visit of its set is
+  removed (NoAdvanceOntoLive).
 
 The proofs leave out the rest of each unit's surroundings: in dkt_wsched the
 result payload, the pinning references and the bound on how often the
