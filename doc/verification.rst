@@ -1066,17 +1066,20 @@ sends its request again after the handshake fails OneOpenPerRequester and
 AnswerAwaited, floors loaded from the current epoch instead of the snapshot
 fail SnapshotInWindow and LiveWithinWindow, and a used bit that notes
 never set fails CurrentLiveIsUsed. The units' own copies were shown to fire
-in the unit testbenches on planted faults in copies of the RTL. Owned slots
-that a result never releases fail OwnedExact, and a walker key loaded with
-the page of the oldest pending entry fails OwnerKeyMatches (dv/unit/wsched
-merge_random, seeds 1 and 2, each fault alone). An issue register that
-sends its request again fails OneReadPerId on the AR, VS walk cache and
-G-TLB request ports (dv/unit/walk stress, five seeds), beside
-OneOpenPerRequester. A sweep snapshot loaded again at every fence apply
-keeps the snapshot inside the window, so SnapshotInWindow and
-NoAdvanceOntoFloor stay quiet, and fails NoAdvanceOntoLive (dv/unit/ctx
-floor_block, starved and evict_blocked), after the testbench has reported
-the scrubber not urgent while a window is half used. The whole of
+in the unit testbenches on planted faults in copies of the RTL, one fault at
+a time. Owned slots that a result never releases fail OwnedExact, and a
+walker key loaded with the page of the oldest pending entry fails
+OwnerKeyMatches, each as the first error of dv/unit/wsched merge_random on
+seeds 1 and 2. Mutant row M31 also fails OwnedExact first in that test. An
+issue register that sends its request again fails OneReadPerId first in
+dv/unit/walk stress on all five seeds. With the error limit raised
+(``+verilator+error+limit``), the same run shows it on the AR, VS walk cache
+and G-TLB request ports, beside OneOpenPerRequester. A sweep snapshot loaded
+again at every fence apply stays inside the window, so SnapshotInWindow and
+NoAdvanceOntoFloor stay quiet. The testbench of dv/unit/ctx stops that fault
+first, with the scrubber not urgent while a window is half used, and with
+the error limit raised NoAdvanceOntoLive fails in floor_block, starved
+(seeds 15 and 16) and evict_blocked. The whole of
 ``make formal`` takes about four and a half minutes with JOBS=2, most of it
 the three dkt_wsched sizes and the larger dkt_ctx_epochs size.
 
