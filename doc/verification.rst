@@ -986,9 +986,14 @@ proofs run small and the block is unchanged. A property that a unit can state
 on its own is computed into a named signal of the unit (``owner_live``,
 ``sent_once``, ``snapshot_in_window`` and the like). The unit asserts it with
 its own macros, so it runs in every unit and top-level test, and the wrapper
-asserts the same signal by hierarchical reference. A property that needs a
-reference is kept in the wrapper. Renaming one of these signals breaks the
-proof, which then fails to elaborate.
+asserts the same signal by hierarchical reference. Renaming one of these
+signals breaks the proof, which then fails to elaborate. A property that
+needs a reference is asserted twice. The wrapper builds its reference from
+the environment that it drives. The unit builds one of its own from its
+ports, in code that is compiled only while SYNTHESIS is undefined, and
+asserts the property with its macros, so it also runs in every unit and
+top-level test. The proofs read the units with SYNTHESIS defined, which
+leaves the units' copies out of them.
 
 .. list-table::
    :header-rows: 1
@@ -1018,7 +1023,7 @@ proof, which then fails to elaborate.
        is accepted and removes it when a result broadcast names it, the
        broadcast names owned slots only, and the record that owns a slot
        holds that slot's own key (OwnedExact, ReleaseOwned, OwnerKeyMatches)
-     - dkt_wsched, wrapper
+     - dkt_wsched, wrapper and unit
      - see below
      - prove, unbounded
      - pass
@@ -1033,7 +1038,7 @@ proof, which then fails to elaborate.
        sent and answered at the port. A walker is taken only when it wants a
        read, is not poisoned and waits for none, and every R beat finds its
        walker waiting (OneReadPerId, TakenWanted, AnswerAwaited)
-     - dkt_walk_issue, wrapper
+     - dkt_walk_issue, wrapper and unit
      - WIDTH 4, 5 and 16
      - prove, unbounded
      - pass
@@ -1048,7 +1053,7 @@ proof, which then fails to elaborate.
        entry's epoch lies in the window from the floor to the current epoch,
        and a live entry that holds the current epoch has the used bit set
        (NoAdvanceOntoLive, LiveWithinWindow, CurrentLiveIsUsed)
-     - dkt_ctx_epochs, wrapper
+     - dkt_ctx_epochs, wrapper and unit
      - ENTRIES 2 and EPOCH_BITS 3, ENTRIES 3 and EPOCH_BITS 4
      - prove, unbounded
      - pass
@@ -1092,6 +1097,21 @@ Each wrapper builds its environment as follows.
   arrays drop a fill whose epoch moved before its write, so the entry is
   taken as live from its note on.
 
+The references inside the units are built as follows.
+
+* dkt_wsched. A slot is owned from the cycle after its miss handshake at a
+  lane until the cycle after a result broadcast names it, and its key is
+  the context index and page of that miss (OwnedExact, OwnerKeyMatches).
+* dkt_walk_issue. The requester named by ``taken_o`` is recorded with the
+  output register, a send opens it and an answer with its index closes it
+  (OneReadPerId). In dkt_walk the index is the walker number, which is also
+  the ARID, so on the AR port this is the property of the wrapper.
+* dkt_ctx_epochs. Each register keeps the set of epoch values that an SRAM
+  entry may still hold. A current fill note adds the current value. A sweep
+  keeps only the values that were current at some cycle from its start to
+  its done, because an entry whose epoch is stale at the visit of its set is
+  removed (NoAdvanceOntoLive).
+
 The proofs leave out the rest of each unit's surroundings: in dkt_wsched the
 result payload, the pinning references and the bound on how often the
 rotating lane order lets a waiting miss be passed, in dkt_walk everything
@@ -1107,7 +1127,21 @@ of the mutant table fail OwnerIsLive and OwnedExact, an issue register that
 sends its request again after the handshake fails OneOpenPerRequester and
 AnswerAwaited, floors loaded from the current epoch instead of the snapshot
 fail SnapshotInWindow and LiveWithinWindow, and a used bit that notes
-never set fails CurrentLiveIsUsed. The whole of
+never set fails CurrentLiveIsUsed. The units' own copies were shown to fire
+in the unit testbenches on planted faults in copies of the RTL, one fault at
+a time. Owned slots that a result never releases fail OwnedExact, and a
+walker key loaded with the page of the oldest pending entry fails
+OwnerKeyMatches, each as the first error of dv/unit/wsched merge_random on
+seeds 1 and 2. Mutant row M31 also fails OwnedExact first in that test. An
+issue register that sends its request again fails OneReadPerId first in
+dv/unit/walk stress on all five seeds. With the error limit raised
+(``+verilator+error+limit``), the same run shows it on the AR, VS walk cache
+and G-TLB request ports, beside OneOpenPerRequester. A sweep snapshot loaded
+again at every fence apply stays inside the window, so SnapshotInWindow and
+NoAdvanceOntoFloor stay quiet. The testbench of dv/unit/ctx stops that fault
+first, with the scrubber not urgent while a window is half used, and with
+the error limit raised NoAdvanceOntoLive fails in floor_block, starved
+(seeds 15 and 16) and evict_blocked. The whole of
 ``make formal`` takes about four and a half minutes with JOBS=2, most of it
 the three dkt_wsched sizes and the larger dkt_ctx_epochs size.
 
