@@ -175,6 +175,7 @@ package tb_pkg;
   `include "tb_fence_region_tests.svh"
   `include "tb_fence_inner_tests.svh"
   `include "tb_storm_tests.svh"
+  `include "tb_meet_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -316,6 +317,26 @@ package tb_pkg;
       end
       "global_bare": begin
         tb_global_bare_test test = new(env);
+        return test;
+      end
+      "meet_core_order": begin
+        tb_meet_core_order_test test = new(env);
+        return test;
+      end
+      "meet_id_reuse": begin
+        tb_meet_id_reuse_test test = new(env);
+        return test;
+      end
+      "meet_address_answer": begin
+        tb_meet_address_answer_test test = new(env);
+        return test;
+      end
+      "meet_error_restart": begin
+        tb_meet_error_restart_test test = new(env);
+        return test;
+      end
+      "meet_reset_empty": begin
+        tb_meet_reset_empty_test test = new(env);
         return test;
       end
       default: return null;
