@@ -27,6 +27,7 @@ package tb_tree_pkg;
   `include "tb_tree_fence_tests.svh"
   `include "tb_tree_race_tests.svh"
   `include "tb_tree_stress_tests.svh"
+  `include "tb_tree_meet_tests.svh"
 
   function automatic tb_tree_test create_tree_test(string name, tb_tree_env env);
     case (name)
@@ -80,6 +81,10 @@ package tb_tree_pkg;
       end
       "bcast_apply_room": begin
         tb_bcast_apply_room_test test = new(env);
+        return test;
+      end
+      "tree_meet_apply_local": begin
+        tb_tree_meet_apply_local_test test = new(env);
         return test;
       end
       default: return null;
