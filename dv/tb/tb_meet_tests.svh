@@ -668,3 +668,149 @@ class tb_meet_reset_empty_test extends tb_fence_base;
     for (int r = 0; r < ROUNDS && !env.hung; r++) round(r);
   endtask
 endclass
+
+// context fences keep their two cycles while other cores overflow both context tables
+class tb_meet_context_evict_test extends tb_fence_base;
+  localparam int GUESTS = 72;
+  localparam int HOSTS = 64;
+  localparam int ROUNDS = 16;
+  localparam int STREAM = 6;
+  localparam int LOOKUPS = 12;
+
+  int spaces[$];
+  longint unsigned pages[$];
+  int fenced;
+  int fenced_g;
+  longint unsigned fenced_va;
+  int next_space[STREAM];
+
+  function new(tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  // more vmids and contexts than the tables hold, one page each
+  virtual function void build();
+    int g;
+    for (int v = 0; v < GUESTS; v++) begin
+      int vs = guest_space(8, 0, PAGE_4K, g);
+      longint unsigned va = dkt_dpi_map_random(vs, PAGE_4K, G_RWX);
+      check_address(va, "a guest page");
+      spaces.push_back(vs);
+      pages.push_back(va);
+    end
+    for (int h = 0; h < HOSTS; h++) begin
+      int host = host_space(8);
+      longint unsigned va = dkt_dpi_map_random(host, PAGE_4K, VS_RWX);
+      check_address(va, "a host page");
+      spaces.push_back(host);
+      pages.push_back(va);
+    end
+    fenced_va = nested(9, 9, PAGE_4K, PAGE_4K, fenced, fenced_g);
+  endfunction
+
+  function core_req_t form_fence(int round);
+    case (round % 4)
+      0: return fence(fenced, OP_HFENCE_VVMA, 1, 0, 0);
+      1: return fence(fenced, OP_HFENCE_VVMA, 1, 0, 1);
+      2: return fence(fenced, OP_HFENCE_GVMA, 1, 0, 0);
+      default: return fence(fenced, OP_SFENCE_VMA, 1, 0, 1);
+    endcase
+  endfunction
+
+  function longint unsigned changed_leaf(int round);
+    if (round % 4 == 2) return g_leaf_addr(fenced, fenced_g, fenced_va);
+    return leaf_addr(fenced, fenced_va);
+  endfunction
+
+  // every request of the stream cores names a context that is not current in its slice
+  function void feed();
+    for (int c = 0; c < STREAM; c++)
+    if (env.cores[c].queue.size() < 2) begin
+      int s = next_space[c];
+      next_space[c] = (next_space[c] + 1) % spaces.size();
+      void'(send(c, request(spaces[s], pages[s] + 64'(8 * c), ACC_LOAD), "context stream"));
+    end
+  endfunction
+
+  function longint epoch_steps();
+    longint sum = 0;
+    foreach (tb_probe::vs_steps[v]) sum += tb_probe::vs_steps[v] + tb_probe::g_steps[v];
+    return sum;
+  endfunction
+
+  virtual task body();
+    core_req_t lookup = request(fenced, fenced_va + 64'h48, ACC_LOAD);
+    longint steps;
+    int slowest = 0;
+    quiet_memory(2);
+    foreach (next_space[c]) next_space[c] = c * spaces.size() / STREAM;
+
+    // every context once, so the tables are full before the first fence
+    for (int k = 0; k < spaces.size(); k++)
+      void'(send(k % STREAM, request(spaces[k], pages[k], ACC_LOAD), "fill"));
+    drain("table fill");
+    steps = epoch_steps();
+
+    for (int round = 0; round < ROUNDS && !env.hung; round++) begin
+      core_req_t fence_req = form_fence(round);
+      string name = $sformatf("%s under context evictions", fence_name(fence_req));
+      tb_item fence_item;
+      tb_item lookups[$];
+      int version;
+      int figure;
+      int last_old;
+      bit seen_t1;
+      bit seen_t2;
+      longint start;
+
+      void'(send(NUM_CORES - 2, lookup, "warm"));
+      drain({name, " warm-up"});
+      // the g leaf changes its memory type, so the w bit of the vs leaf alone decides w
+      version = flip(changed_leaf(round), round % 4 == 2 ? 64'h1 << PTE_PBMT_LSB : PTE_WRITE);
+
+      // the stream runs before, during and after the fence
+      start = env.cycle + 40;
+      fence_item = send_at(NUM_CORES - 1, fence_req, name, start);
+      for (int i = 0; i < LOOKUPS; i++)
+      lookups.push_back(send_at(
+                        NUM_CORES - 2, lookup, $sformatf("%s lookup %0d", name, i), start - 3));
+      while (!env.hung && !(fence_item.answered && env.cycle > start + 40)) begin
+        feed();
+        @(posedge env.vif.clk);
+      end
+      drain(name);
+
+      figure = take_effect(fence_item, lookups, version, last_old, seen_t1, seen_t2);
+      if (figure > slowest) slowest = figure;
+      tb_log::info($sformatf(
+                   "%s: handshake in cycle %0d, last old answer at t%s%0d, lookups at t+1 %0d and t+2 %0d",
+                   name,
+                   fence_item.accept_cycle,
+                   last_old < 0 ? "" : "+",
+                   last_old,
+                   seen_t1,
+                   seen_t2
+                   ));
+      if (!seen_t2 || last_old < -3)
+        tb_log::error(
+            $sformatf(
+            "%s: no lookup at t+2 or no old answer before the fence, take-effect not measured", name
+            ));
+      if (figure > 2)
+        tb_log::error(
+            $sformatf(
+            "%s took effect %0d cycles after its handshake, at most 2 allowed", name, figure));
+    end
+
+    tb_log::info($sformatf(
+                 "%0d contexts over %0d vmids, %0d vmid epoch steps after the tables filled, %0d fences",
+                 spaces.size() + 1,
+                 GUESTS + 2,
+                 epoch_steps() - steps,
+                 ROUNDS
+                 ));
+    tb_log::measure("meet_context_evict_take_effect", $sformatf("%0d", slowest));
+    if (epoch_steps() - steps <= longint'(2 * ROUNDS))
+      tb_log::error("cover: no vmid entry was evicted while the fences ran");
+  endtask
+endclass

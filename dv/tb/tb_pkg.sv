@@ -339,6 +339,10 @@ package tb_pkg;
         tb_meet_reset_empty_test test = new(env);
         return test;
       end
+      "meet_context_evict": begin
+        tb_meet_context_evict_test test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction
