@@ -306,6 +306,52 @@ changed.
        in the L2, are then translated with V set, twelve requests of each page
        in a row, so that each L2-hit refill replaces the host entry of the
        address being looked up. Every answer must be the guest translation.
+   * - meet_core_order
+     - Core 0 asks for six pages whose leaves answer each access type
+       differently, in the same order and with the same fields in six cold
+       passes, while cores 1 and 2 ask for the same pages with random fields
+       in another order in each pass. Core 0's answers must be the same in
+       every pass.
+   * - meet_id_reuse
+     - Cores 0 to 3 are driven by the test itself, which offers a new request
+       (an L1 hit, a walk or a fence) with the id of the response that the
+       core accepts in that cycle whenever one is on the port. At least 200
+       such requests must be taken in that same cycle, some of them with a
+       fence on either side.
+   * - meet_address_answer
+     - Five address forms (hfence.vvma and sfence.vma with V set and clear,
+       with and without an ASID) on a changed page held by every L1 and the
+       L2. Cores 1 to 7 look the page up in every cycle until 6 cycles after
+       the fence's response is accepted, and the fencing core once in the
+       cycle after. The fencing core holds the response back for 0, 3 and 25
+       cycles. Every lookup handshaken after the acceptance must see the
+       change, and one must be handshaken in the next cycle.
+   * - meet_error_restart
+     - An SLVERR or DECERR on the VS leaf, the G leaf of the final address
+       or the VS level-2 entry of a cold nested walk. Three requests made in
+       one cycle must all get the access fault, and the next request must
+       read the entry again. Then the error is taken away just after the
+       failing read is issued on 30-cycle memory, and a covering fence
+       (hfence.vvma x0 with an ASID, hfence.vvma va, hfence.gvma gpa) is
+       handshaken in the next cycle. The walk must read the entry again and
+       translate.
+   * - meet_reset_empty
+     - A 4K nested page, a 1G nested page and a host page are held by every
+       L1, the L2, the 1G array and the walk caches. Their leaves change
+       without a fence, and reset is asserted while cold walks and an
+       address fence are in flight. Each page is then translated once, and
+       it must read its leaf, see the change and make exactly the reads of
+       the model's cold walk.
+   * - meet_context_evict
+     - 72 VS-bare guests and 64 host address spaces, one page each, so that
+       the VMID and context tables overflow. Cores 0 to 5 ask for a
+       different space on every request while core 7 sends 16 context
+       fences on another VM (hfence.vvma x0 with and without an ASID,
+       hfence.gvma x0 with its VMID, sfence.vma x0, x0 with V set), each
+       after a change of its leaf, with lookups of that VM's page on core 6
+       from t-3 to t+8. Each fence must take effect by t+2, a lookup before
+       it must see the old leaf, and the VMID epochs must step more than
+       twice as often as the fences alone can make them.
 
 Array writes
 ------------
@@ -795,6 +841,149 @@ answer on. The model decides which table changes a fence covers.
        misses at instances 3, 0 and 2 in turn while cores 6 and 7 of the other
        three instances broadcast context fences of the walking VM every 24
        cycles. A restart hold must rise on the links.
+   * - tree_meet_apply_local
+     - A broadcast context fence of one VM from another instance, and a
+       local context fence of a second VM at a middle node, a leaf and the
+       root, each after a change of its own. The local fence is offered from
+       3 cycles before to 6 cycles after the cycle in which the apply
+       reaches the instance (measured once without load), with lookups of
+       both pages on six cores. The local fence must take effect by t+2 of
+       its own handshake, the instance must see the broadcast's change once
+       it is answered, and at least six local fences must be handshaken
+       within two cycles of the apply.
+
+Requests that meet
+------------------
+
+The interface specification lists the outcome of every pair of requests
+that can meet on one address or resource. The table names the tests that
+drive each meeting and check its outcome. Every test also checks each
+response against the model and every array write against the fences.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Requests
+     - Tests
+     - What is checked
+   * - Two translations of one page
+     - merge, same_page, asid_zero, random, meet_core_order
+     - The model's answer for each request. One L2 lookup and one walk for
+       a burst on one page. One core's answers do not change when other
+       cores ask for the same pages in another order.
+   * - Several requests of one core outstanding
+     - random, fence_random, bank_storm, meet_id_reuse
+     - Responses matched by id, each request answered once, fence and
+       translation responses on one port. An id taken again in the cycle in
+       which its response is accepted.
+   * - A translation and a context fence of its context
+     - fence_take_effect, fence_all_cores, fence_x0_all_cores,
+       bcast_local_effect
+     - Lookups handshaken at t+2 or later see the change.
+   * - A translation and an address fence of its page
+     - meet_address_answer, fence_corners, fence_take_effect
+     - Lookups handshaken in and after the cycle that follows the
+       acceptance of the fence's response see the change, also when the
+       core held the response back.
+   * - A fence and a walk in flight for a covered page
+     - fence_poison, fence_fill_race, fence_walk_end, fence_split,
+       fence_region, dv/unit/walk restart
+     - The walk restarts and answers from the new tables, reached
+       translations are looked up again.
+   * - A fill and a fence of its page
+     - fence_sweep, fence_fill_race, fence_fill_wait, fence_inner_page,
+       bcast_fill_race
+     - No array write of a walk that read an entry before the fence took
+       effect, and the next access reads the leaf.
+   * - Two or more fences offered in one cycle
+     - fence_all_cores, fence_x0_all_cores, bcast_flood
+     - Each fence bounded from its own handshake, one core fence taken per
+       cycle.
+   * - Two fences on one context
+     - fence_burst, epoch_wrap
+     - Every fence takes effect and is answered within its bound.
+   * - A broadcast apply and a local fence in one instance
+     - tree_meet_apply_local, bcast_random
+     - The local fence takes effect by t+2 of its handshake, the apply's
+       change is seen once its fence is answered.
+   * - Broadcast fences from several instances
+     - bcast_random, bcast_flood, bcast_apply_room
+     - Applies in the root's order on every link, acks in order, every
+       fence answered.
+   * - A fence that meets an epoch floor
+     - dv/unit/ctx floor_block, epoch_wrap
+     - The unit test parks and retries a fence and lets others go on.
+       epoch_wrap counts fences parked at the top level but does not
+       require one, and no tree test meets a floor.
+   * - A fence and a response held back by a core
+     - bcast_covered_response
+     - The fence is not answered while the covered response waits.
+   * - A table change and a translation
+     - fence_random, bank_storm, bcast_random
+     - Either version until a covering fence binds the change.
+   * - A request with a new context and earlier requests of the old one
+     - asid_zero, l1_replace_virt, l1_hit_rate, random, meet_context_evict
+     - Each request translated in its own context, also while both tables
+       overflow.
+   * - A context eviction and a fence
+     - meet_context_evict
+     - Context fences take effect by t+2 while evictions run.
+   * - Reads of different AXI ids
+     - every test
+     - The AXI slave answers due reads in random order and fails a second
+       read on an id that has one outstanding.
+   * - An AXI error response
+     - corners, random, meet_error_restart
+     - An access fault for every attached request, a new walk for the next
+       request, and a walk restarted while its failing read was outstanding
+       walks again and translates.
+   * - Reset with requests, reads or fences in flight
+     - reset, reset_walks, fence_reset, bank_storm, tree_reset,
+       meet_reset_empty
+     - Nothing in flight is answered after reset, and each translation
+       after reset reads its leaf and makes the reads of a cold walk.
+
+The seven tests written for this table (the six ``meet_`` tests of
+``dv/tb`` and ``tree_meet_apply_local``) pass on seed 1 under
+``make test UNIT=dv/tb TEST='meet_*'`` and
+``make test UNIT=dv/tree TEST=tree_meet_apply_local``, and the six
+``dv/tb`` tests also on seeds 2 and 3 with the same build. On seed 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Result
+   * - meet_id_reuse
+     - 3,978 requests offered with the id of the response accepted in the
+       same cycle, 2,882 of them taken in that cycle, 363 with a fence on
+       either side.
+   * - meet_address_answer
+     - Every form answered 10 cycles after its handshake. With the response
+       held 0, 3 and 25 cycles, every lookup handshaken after its
+       acceptance saw the change.
+   * - meet_error_restart
+     - In all nine cases the restarted walk read the failing entry again
+       and translated. With the error on the VS leaf the leaf was read three
+       times during the request, twice otherwise.
+   * - meet_reset_empty
+     - Three resets with 6 or 7 reads outstanding. Every translation after
+       them made exactly the model's cold-walk reads.
+   * - meet_context_evict
+     - Every fence took effect at t+2, with 414 VMID epoch steps against 16
+       fences.
+   * - tree_meet_apply_local
+     - Every local fence took effect at t+2. 10 of the 30 were handshaken
+       within two cycles of the apply, and 3 waited one cycle for the grant.
+
+Two meetings are not shown in full at the ports. No test makes a fence
+meet an epoch floor at the top level, so that row rests on the unit test
+of dkt_ctx. meet_context_evict shows that context fences keep their bound
+while the tables overflow, but an eviction in the cycle after a fence
+handshake cannot be seen at the ports, and the test does not show that
+one happened.
 
 Unit testbenches
 ----------------
