@@ -316,8 +316,8 @@ changed.
      - Cores 0 to 3 are driven by the test itself, which offers a new request
        (an L1 hit, a walk or a fence) with the id of the response that the
        core accepts in that cycle whenever one is on the port. At least 200
-       such requests must be taken in that same cycle, some of them with a
-       fence on either side.
+       such requests must be taken in that same cycle, and a fence must be
+       on either side of at least one such offer.
    * - meet_address_answer
      - Five address forms (hfence.vvma and sfence.vma with V set and clear,
        with and without an ASID) on a changed page held by every L1 and the
@@ -958,8 +958,8 @@ The seven tests written for this table (the six ``meet_`` tests of
      - Result
    * - meet_id_reuse
      - 3,978 requests offered with the id of the response accepted in the
-       same cycle, 2,882 of them taken in that cycle, 363 with a fence on
-       either side.
+       same cycle, 2,882 of them taken in that cycle. 363 of the offers had
+       a fence on either side.
    * - meet_address_answer
      - Every form answered 10 cycles after its handshake. With the response
        held 0, 3 and 25 cycles, every lookup handshaken after its
