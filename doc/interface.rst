@@ -651,8 +651,9 @@ order.
      - Outcome
    * - Two translations of one page, from one core or from several
      - Each is answered with the translation of the tables current while it
-       was in flight. Whether they share one walk is free. Responses to one
-       core never depend on the order of another core's requests.
+       was in flight. Whether they share one walk is free. The content of a
+       response to one core never depends on the order of another core's
+       requests, although its latency can.
    * - Several requests of one core outstanding
      - Responses return in any order, matched by id. Fence and translation
        responses of one core take turns on the port, and their order is free.
@@ -662,7 +663,8 @@ order.
        free.
    * - A translation and an address fence of its page
      - A translation handshaken after the fence's response was accepted sees
-       the fence. Before that either answer is allowed.
+       the fence. One handshaken before that, or in the cycle of the
+       acceptance, may see either answer.
    * - A fence and a walk in flight for a covered page
      - The walk restarts from its root, or, covered after its last read,
        answers and fills nothing (see Fills). A reached translation is looked
@@ -711,9 +713,9 @@ order.
    * - An AXI error response
      - The walk that issued the read ends with an access fault, fills
        nothing, and answers every request attached to it with that fault.
-       A walk that a fence restarted while the read was outstanding discards
-       the beat and walks again instead. The next request for the page walks
-       again.
+       A walk reached by a covering fence that took effect while the read was
+       outstanding discards the beat and walks again instead. The next
+       request for the page walks again.
    * - Reset with requests, reads or fences in flight
      - Everything in flight is abandoned and never answered (see Reset).
        Every array is empty after reset, so no translation cached before the
