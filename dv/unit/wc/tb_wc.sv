@@ -1301,6 +1301,45 @@ module tb_wc;
   `include "tb_wc_tests.svh"
   `include "tb_wc_bank.svh"
 
+  // l2 bank driven alone
+  dkt_l2_bank u_bank (
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .lookup_valid_i      (bk_lookup_valid),
+    .lookup_i            (bk_lookup),
+    .lookup_grant_o      (bk_lookup_grant),
+    .result_valid_o      (bk_result_valid),
+    .result_o            (bk_result),
+    .fill_valid_i        (bk_fill_valid),
+    .fill_i              (bk_fill),
+    .fill_idle_o         (bk_fill_idle),
+    .probe_valid_i       (bk_probe_valid),
+    .probe_ref_i         (bk_probe_ref),
+    .probe_pop_o         (bk_probe_pop),
+    .probe_finish_o      (bk_probe_finish),
+    .probe_finish_index_o(bk_probe_finish_index),
+    .ring_valid_i        (bk_ring_valid),
+    .ring_i              (bk_ring),
+    .vs_epoch_i          (bk_vs_epoch),
+    .ctx_epoch_i         (bk_ctx_epoch),
+    .kill_i              (bk_kill),
+    .probe_ctx_i         (bk_probe_ctx),
+    .scrub_valid_i       (bk_scrub_valid),
+    .scrub_ready_o       (bk_scrub_ready),
+    .scrub_set_i         (bk_scrub_set),
+    .scrub_urgent_i      (bk_scrub_urgent)
+  );
+
+  always @(negedge clk) bank_drive();
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_reset_monitor();
+    end else begin
+      bank_monitor();
+    end
+  end
+
   initial begin
     bank_reset_stimulus();
     if (!$value$plusargs("test=%s", test_name)) test_name = "vswc_levels";

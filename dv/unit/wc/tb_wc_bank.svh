@@ -36,34 +36,6 @@
   dkt_l2_pkg::l2_set_t bk_scrub_set;
   logic bk_scrub_urgent;
 
-  dkt_l2_bank u_bank (
-    .clk_i               (clk),
-    .rst_ni              (rst_n),
-    .lookup_valid_i      (bk_lookup_valid),
-    .lookup_i            (bk_lookup),
-    .lookup_grant_o      (bk_lookup_grant),
-    .result_valid_o      (bk_result_valid),
-    .result_o            (bk_result),
-    .fill_valid_i        (bk_fill_valid),
-    .fill_i              (bk_fill),
-    .fill_idle_o         (bk_fill_idle),
-    .probe_valid_i       (bk_probe_valid),
-    .probe_ref_i         (bk_probe_ref),
-    .probe_pop_o         (bk_probe_pop),
-    .probe_finish_o      (bk_probe_finish),
-    .probe_finish_index_o(bk_probe_finish_index),
-    .ring_valid_i        (bk_ring_valid),
-    .ring_i              (bk_ring),
-    .vs_epoch_i          (bk_vs_epoch),
-    .ctx_epoch_i         (bk_ctx_epoch),
-    .kill_i              (bk_kill),
-    .probe_ctx_i         (bk_probe_ctx),
-    .scrub_valid_i       (bk_scrub_valid),
-    .scrub_ready_o       (bk_scrub_ready),
-    .scrub_set_i         (bk_scrub_set),
-    .scrub_urgent_i      (bk_scrub_urgent)
-  );
-
   // stimulus
   dkt_l2_pkg::l2_lookup_t bk_look_q[$];
   l2_fill_t bk_fill_q[$];
@@ -187,16 +159,6 @@
       bk_scrub_set = dkt_l2_pkg::l2_set_t'(bk_scrub_q.pop_front());
     end
   endtask
-
-  always @(negedge clk) bank_drive();
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bank_reset_monitor();
-    end else begin
-      bank_monitor();
-    end
-  end
 
   task automatic bank_reset_monitor();
     if (bk_scrub_ready || bk_fill_idle || bk_lookup_grant != '0 || bk_result_valid || bk_probe_pop
