@@ -85,19 +85,13 @@ module dkt_gtlb
   logic req_wants_ram;
 
   // fill engine
-  fill_state_e fill_state_d;
-  fill_state_e fill_state_q;
-  gtlb_entry_t fill_q;
   gtlb_entry_t fill_entry;
-  gtlb_set_t fill_set_q;
-  gtlb_way_t fill_way_d;
-  gtlb_way_t fill_way_q;
-  logic fill_take;
-  logic fill_accept;
-  logic fill_fenced;
+  gtlb_set_t fill_set;
+  gtlb_way_t fill_way;
+  gtlb_way_t fill_victim;
   logic fill_request;
-  logic port_doomed_q;
-  logic port_fenced;
+  logic fill_write;
+  logic fill_write_ok;
   logic write_commit;
 
   // arbitration
@@ -266,79 +260,29 @@ module dkt_gtlb
   assign issue_fire = (issue_from_slot || issue_from_req) && (!issue_reads || op == OP_LOOKUP);
 
   // fill engine
-  assign fill_ready_o = alive_q && fill_state_q == FILL_IDLE;
-  assign fill_take = fill_valid_i && fill_ready_o;
-  assign fill_note_valid_o = fill_take;
-  assign fill_note_o = '{vmid_idx: fill_i.vmid_idx, size: fill_i.size, g_epoch: fill_i.g_epoch};
+  dkt_gtlb_fill u_fill (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .fill_valid_i     (fill_valid_i),
+    .fill_ready_o     (fill_ready_o),
+    .fill_i           (fill_i),
+    .fill_note_valid_o(fill_note_valid_o),
+    .fill_note_o      (fill_note_o),
+    .g_epoch_i        (ctx_state_i.g_epoch),
+    .kill_i           (kill_i),
+    .gpa_probe_i      (gpa_probe_i),
+    .covered_i        (query_covered[0]),
+    .op_i             (op),
+    .victim_i         (fill_victim),
+    .request_o        (fill_request),
+    .write_o          (fill_write),
+    .write_ok_o       (fill_write_ok),
+    .entry_o          (fill_entry),
+    .set_o            (fill_set),
+    .way_o            (fill_way)
+  );
 
-  assign port_fenced = kill_i.valid && kill_i.g_stage && kill_i.vmid_mask[fill_i.vmid_idx]
-                    || query_covered[0];
-  assign fill_accept = fill_take && !port_fenced && !port_doomed_q
-                    && fill_i.g_epoch == ctx_state_i.g_epoch[fill_i.vmid_idx];
-
-  always_comb begin
-    fill_entry.vmid_idx = fill_i.vmid_idx;
-    fill_entry.g_epoch = fill_i.g_epoch;
-    fill_entry.size = fill_i.size[1:0];
-    fill_entry.gppn = fill_i.gppn & g_size_mask(fill_i.size[1:0]);
-    fill_entry.ppn = fill_i.ppn;
-    fill_entry.perm = fill_i.perm;
-    fill_entry.pbmt = fill_i.pbmt;
-  end
-
-  // a kill or arriving probe dooms a fill at any stage, the write included
-  assign fill_fenced = kill_i.valid && kill_i.g_stage && kill_i.vmid_mask[fill_q.vmid_idx]
-                    || gpa_probe_i.valid && gpa_probe_i.vmid_mask[fill_q.vmid_idx]
-                    && g_leaf_contains(fill_q.gppn, fill_q.size, gpa_probe_i.gppn);
-  assign fill_request = fill_state_q == FILL_READ || fill_state_q == FILL_WRITE;
-  assign write_commit = op == OP_FILL_WRITE && !fill_fenced
-                     && fill_q.g_epoch == ctx_state_i.g_epoch[fill_q.vmid_idx];
-
-  always_comb begin
-    fill_state_d = fill_state_q;
-    unique case (fill_state_q)
-      FILL_IDLE: begin
-        if (fill_accept) begin
-          fill_state_d = FILL_READ;
-        end
-      end
-      FILL_READ: begin
-        if (fill_fenced) begin
-          fill_state_d = FILL_IDLE;
-        end else if (op == OP_FILL_READ) begin
-          fill_state_d = FILL_CHECK;
-        end
-      end
-      FILL_CHECK: begin
-        fill_state_d = fill_fenced ? FILL_IDLE : FILL_WRITE;
-      end
-      default: begin
-        if (fill_fenced || op == OP_FILL_WRITE) begin
-          fill_state_d = FILL_IDLE;
-        end
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_state_q  <= FILL_IDLE;
-      port_doomed_q <= 1'b0;
-    end else begin
-      fill_state_q  <= fill_state_d;
-      port_doomed_q <= fill_valid_i && !fill_take && (port_doomed_q || port_fenced);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fill_accept) begin
-      fill_q <= fill_entry;
-      fill_set_q <= gtlb_set_of(fill_entry.gppn, fill_entry.size);
-    end
-    if (fill_state_q == FILL_CHECK) begin
-      fill_way_q <= fill_way_d;
-    end
-  end
+  assign write_commit = op == OP_FILL_WRITE && fill_write_ok;
 
   // A fill, urgent scrub or lookup that has waited AGE_LIMIT cycles takes the next ram cycle
   // ahead of probes, in that order. The guard then stays shut for a cycle, so probes keep at
@@ -357,7 +301,7 @@ module dkt_gtlb
   always_comb begin
     op = OP_IDLE;
     if (guard_open && fill_aged) begin
-      op = fill_state_q == FILL_WRITE ? OP_FILL_WRITE : OP_FILL_READ;
+      op = fill_write ? OP_FILL_WRITE : OP_FILL_READ;
     end else if (scrub_guarded) begin
       op = OP_SCRUB;
     end else if (guard_open && lookup_aged) begin
@@ -365,7 +309,7 @@ module dkt_gtlb
     end else if (probe_read) begin
       op = OP_PROBE;
     end else if (fill_request) begin
-      op = fill_state_q == FILL_WRITE ? OP_FILL_WRITE : OP_FILL_READ;
+      op = fill_write ? OP_FILL_WRITE : OP_FILL_READ;
     end else if (scrub_valid_i && scrub_ready_o) begin
       op = OP_SCRUB;
     end else if (slot_wants_ram || req_wants_ram) begin
@@ -404,7 +348,7 @@ module dkt_gtlb
   always_comb begin
     unique case (op)
       OP_PROBE: set = probe_set;
-      OP_FILL_READ, OP_FILL_WRITE: set = fill_set_q;
+      OP_FILL_READ, OP_FILL_WRITE: set = fill_set;
       OP_LOOKUP: set = gtlb_set_of(issue_gppn, issue_size);
       OP_SCRUB: set = gtlb_set_t'(scrub_set_i);
       default: set = '0;
@@ -414,7 +358,7 @@ module dkt_gtlb
   // one ram per way, so a fill writes exactly one of them
   for (genvar way = 0; way < GTLB_WAYS; way++) begin : g_way
     assign ram_enable[way] = (op != OP_IDLE && op != OP_FILL_WRITE)
-                          || (write_commit && fill_way_q == gtlb_way_t'(way));
+                          || (write_commit && fill_way == gtlb_way_t'(way));
 
     dkt_ram_sp #(
       .DATA_W($bits(gtlb_entry_t)),
@@ -424,7 +368,7 @@ module dkt_gtlb
       .en_i   (ram_enable[way]),
       .we_i   (op == OP_FILL_WRITE),
       .addr_i (set),
-      .wdata_i(fill_q),
+      .wdata_i(fill_entry),
       .rdata_o(ram_rdata[way])
     );
   end
@@ -469,8 +413,8 @@ module dkt_gtlb
       hit[way] = cmp_op_q == OP_LOOKUP && live[way] && vmid_idx == look.vmid_idx
               && size == look_size_q && g_leaf_contains(gppn, size, look.gppn);
 
-      same_key[way] = live[way] && vmid_idx == fill_q.vmid_idx && size == fill_q.size
-                   && gppn == fill_q.gppn;
+      same_key[way] = live[way] && vmid_idx == fill_entry.vmid_idx && size == fill_entry.size
+                   && gppn == fill_entry.gppn;
       free[way] = !live[way];
 
       unique case (cmp_op_q)
@@ -512,7 +456,7 @@ module dkt_gtlb
     .found_o(free_way_found)
   );
 
-  assign fill_way_d = same_found ? same_way : free_way_found ? free_way :
+  assign fill_victim = same_found ? same_way : free_way_found ? free_way :
       plru_victim(plru_q[cmp_set_q]);
 
   // A compare of a vmid whose probe has arrived is thrown away, because the probe may not
@@ -609,14 +553,14 @@ module dkt_gtlb
 
     valid_d[cmp_set_q] = valid_q[cmp_set_q] & ~clear_mask;
     if (write_commit) begin
-      valid_d[fill_set_q][fill_way_q] = 1'b1;
+      valid_d[fill_set][fill_way] = 1'b1;
     end
 
     if (look_valid_q && look_hit) begin
       plru_d[cmp_set_q] = plru_touch(plru_q[cmp_set_q], hit_way);
     end
     if (write_commit) begin
-      plru_d[fill_set_q] = plru_touch(plru_d[fill_set_q], fill_way_q);
+      plru_d[fill_set] = plru_touch(plru_d[fill_set], fill_way);
     end
   end
 
@@ -638,12 +582,7 @@ module dkt_gtlb
   `DKT_ASSERT(LookupOnlyWithSlot, !look_valid_q || slot_valid_q[look_slot_q])
   `DKT_ASSERT(ReadyMeansFreeSlot, !req_ready_o || free_found)
   `DKT_ASSERT(LookupComparesItsRead, !(look_valid_q && look_read_q) || cmp_op_q == OP_LOOKUP)
-  `DKT_ASSERT(FillCheckAfterRead, fill_state_q != FILL_CHECK || cmp_op_q == OP_FILL_READ)
   `DKT_ASSERT(HeldNotAnswered, !look_respond || !hold[look.vmid_idx])
-  `DKT_ASSERT(FillSizeNative, !fill_valid_i || fill_i.size inside {SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G})
-  // The walker withdraws a waiting fill when its walk is poisoned, so only the payload of a
-  // fill that is still offered has to hold.
-  `DKT_ASSERT(FillHeld, !($past(fill_valid_i && !fill_ready_o) && fill_valid_i) || $stable(fill_i))
 
   // one live entry per set and key
   `DKT_ASSERT_ONEHOT0(OneHitPerSet, hit)
@@ -653,12 +592,10 @@ module dkt_gtlb
   `DKT_ASSERT_KNOWN(ValidInKnown, {req_valid_i, fill_valid_i, gwc_fill_valid_i, scrub_valid_i})
   `DKT_ASSERT_KNOWN(PulseInKnown, {kill_i.valid, gpa_probe_i.valid, scrub_urgent_i})
   `DKT_ASSERT(ReqKnown, !req_valid_i || !$isunknown(req_i))
-  `DKT_ASSERT(FillKnown, !fill_valid_i || !$isunknown(fill_i))
   `DKT_ASSERT(ScrubSetKnown, !scrub_valid_i || !$isunknown(scrub_set_i))
   `DKT_ASSERT_KNOWN(ReadyKnown, {req_ready_o, fill_ready_o, gwc_fill_ready_o, scrub_ready_o,
                                  probe_ready_o})
   `DKT_ASSERT_KNOWN(PulseOutKnown, {resp_valid_o, fill_note_valid_o, probe_done_o})
   `DKT_ASSERT(RespKnown, !resp_valid_o || !$isunknown(resp_o))
-  `DKT_ASSERT(NoteKnown, !fill_note_valid_o || !$isunknown(fill_note_o))
 
 endmodule
