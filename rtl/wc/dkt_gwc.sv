@@ -17,8 +17,11 @@ module dkt_gwc
   input gwc_fill_t fill_i,
   input logic      fill_drop_i,
 
+  // only the g epochs and g-stage kills of whole vmids reach these entries
+  /* verilator lint_off UNUSEDSIGNAL */
   input ctx_state_t ctx_state_i,
   input ctx_kill_t  kill_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input gpa_probe_t gpa_probe_i
 );
 
@@ -35,15 +38,11 @@ module dkt_gwc
   logic search_probed;
   logic search_hit;
 
-  logic unused_inputs;
   logic fill_fenced;
   logic fill_write;
   gwc_entry_t fill_entry;
 
   assign search_epoch = ctx_state_i.g_epoch[search_vmid_i];
-
-  assign unused_inputs = ^{ctx_state_i.vs_epoch, ctx_state_i.ctx_epoch, ctx_state_i.vmid_sizes,
-                           ctx_state_i.ctx_sizes, ctx_state_i.g_sizes, kill_i.ctx_mask};
 
   always_comb begin
     for (int entry = 0; entry < GWC_ENTRIES; entry++) begin

@@ -16,9 +16,12 @@ module dkt_vswc
   output logic       fill_ready_o,
   input  vswc_fill_t fill_i,
 
+  // every kill and probe clears entries whatever its stage or global flag
+  /* verilator lint_off UNUSEDSIGNAL */
   input ctx_state_t ctx_state_i,
   input ctx_kill_t  kill_i,
   input va_probe_t  va_probe_i
+  /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic alive_q;
@@ -48,7 +51,6 @@ module dkt_vswc
   logic fill_take;
   logic fill_fenced;
   logic fill_write;
-  logic unused_inputs;
   vswc_entry_t fill_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -61,9 +63,6 @@ module dkt_vswc
 
   assign req_ready_o  = alive_q;
   assign fill_ready_o = alive_q;
-
-  assign unused_inputs = ^{ctx_state_i.g_epoch, ctx_state_i.vmid_sizes, ctx_state_i.ctx_sizes,
-                           ctx_state_i.g_sizes, kill_i.g_stage, va_probe_i.with_global};
 
   // entry compare
   assign lookup_epoch.vs_epoch = ctx_state_i.vs_epoch[req_i.vmid_idx];
