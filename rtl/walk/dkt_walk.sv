@@ -137,13 +137,7 @@ module dkt_walk
   logic [NUM_WALKERS-1:0] commit_taken;
   logic [NUM_WALKERS-1:0] committing;
 
-  logic [NUM_WALKERS-1:0] done_grant;
-  logic [WALKER_W-1:0] done_pick;
-  logic done_found;
-  logic done_load;
-  logic done_poisoned;
-  logic done_valid_q;
-  walk_done_t done_q;
+  logic [NUM_WALKERS-1:0] done_taken;
   logic [NUM_WALKERS-1:0] done_holds;
 
   logic [NUM_WALKERS-1:0] kill_hit;
@@ -250,7 +244,7 @@ module dkt_walk
       wait_vswc_d[w] = (wait_vswc_q[w] && !vswc_answer) || vswc_taken[w];
       wait_gtlb_d[w] = (wait_gtlb_q[w] && !gtlb_answer) || gtlb_taken[w];
       wait_read_d[w] = (wait_read_q[w] && !beat) || read_taken[w];
-      result_d[w] = (result_q[w] && !(done_load && done_grant[w]))
+      result_d[w] = (result_q[w] && !done_taken[w])
                  || (written && wb_next == NEXT_DONE);
       commit_d[w] = (commit_q[w] && !commit_taken[w])
                  || (written && wb_next == NEXT_DONE && wb_state.fault_point == FAULT_AT_NONE
@@ -487,53 +481,19 @@ module dkt_walk
   );
 
   // results
-  dkt_rr_arb #(
-    .WIDTH(NUM_WALKERS)
-  ) u_done_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (result_q),
-    .advance_i(done_load),
-    .grant_o  (done_grant),
-    .index_o  (done_pick),
-    .found_o  (done_found)
+  dkt_walk_done u_done (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .result_i    (result_q),
+    .fenced_i    (poisoned_q | kill_hit | probe_hit),
+    .key_i       (key_q),
+    .state_i     (state_q),
+    .taken_o     (done_taken),
+    .holds_o     (done_holds),
+    .done_valid_o(done_valid_o),
+    .done_ready_i(done_ready_i),
+    .done_o      (done_o)
   );
-
-  assign done_load = done_found && (!done_valid_q || done_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_q <= 1'b0;
-    end else if (!done_valid_q || done_ready_i) begin
-      done_valid_q <= done_found;
-    end
-  end
-
-  // a fence in the load cycle counts as well, so a result without no_fill was not covered by
-  // any fence before the cycle in which it is presented
-  dkt_any_match #(
-    .WIDTH(NUM_WALKERS)
-  ) u_done_poisoned (
-    .in_i (done_grant & (poisoned_q | kill_hit | probe_hit)),
-    .any_o(done_poisoned)
-  );
-
-  always_ff @(posedge clk_i) begin
-    if (done_load) begin
-      done_q.walker <= done_pick;
-      done_q.result <= walk_result(key_q[done_pick], state_q[done_pick], done_poisoned);
-    end
-  end
-
-  always_comb begin
-    done_holds = '0;
-    if (done_valid_q) begin
-      done_holds[done_q.walker] = 1'b1;
-    end
-  end
-
-  assign done_valid_o = done_valid_q;
-  assign done_o = done_q;
 
   // walker status
   assign walker_free_o = ~busy_q;
@@ -571,7 +531,6 @@ module dkt_walk
       wb_valid && wb_next == NEXT_DONE && wb_state.fault_point != FAULT_AT_NONE |-> !commit_d[wb_walker])
   `DKT_ASSERT(NoCommitFromPoisoned,
               wb_valid && wb_next == NEXT_DONE && poisoned_q[wb_walker] |-> !commit_d[wb_walker])
-  `DKT_ASSERT(DoneHeld, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
 
   // restart counts
   always_comb begin
@@ -583,6 +542,7 @@ module dkt_walk
 
   `DKT_ASSERT(HoldMatchesCounts, restart_hold_o == (limit_reached != '0))
   `DKT_ASSERT(CountsOnlyWhenBusy, (counted & ~busy_q) == '0)
+
   `DKT_ASSERT_KNOWN(HoldKnown, restart_hold_o)
 
   for (genvar w = 0; w < NUM_WALKERS; w++) begin : g_walker_check
@@ -607,8 +567,6 @@ module dkt_walk
   `DKT_ASSERT_KNOWN(FreeKnown, walker_free_o)
   `DKT_ASSERT_KNOWN(AttachKnown, walker_attach_ok_o)
   `DKT_ASSERT_KNOWN(RefKnown, walker_ref_o)
-  `DKT_ASSERT_KNOWN(DoneValidKnown, done_valid_o)
-  `DKT_ASSERT(DoneKnown, done_valid_o |-> !$isunknown(done_o))
   `DKT_ASSERT_KNOWN(CtxReadKnown, ctx_read_idx_o)
   `DKT_ASSERT_KNOWN(ArValidKnown, ar_valid_o)
   `DKT_ASSERT(ArKnown, ar_valid_o |-> !$isunknown(ar_o))
