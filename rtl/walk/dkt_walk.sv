@@ -102,8 +102,6 @@ module dkt_walk
   logic [NUM_WALKERS-1:0][RESTART_W-1:0] restarts_q;
   logic [NUM_WALKERS-1:0][RESTART_W-1:0] restarts_d;
   logic [NUM_WALKERS-1:0] at_limit;
-  logic [NUM_WALKERS-1:0] limit_reached;
-  logic [NUM_WALKERS-1:0] counted;
   logic hold_d;
   logic hold_q;
   logic ready_q;
@@ -533,6 +531,10 @@ module dkt_walk
               wb_valid && wb_next == NEXT_DONE && poisoned_q[wb_walker] |-> !commit_d[wb_walker])
 
   // restart counts
+`ifndef SYNTHESIS
+  logic [NUM_WALKERS-1:0] limit_reached;
+  logic [NUM_WALKERS-1:0] counted;
+
   always_comb begin
     for (int w = 0; w < NUM_WALKERS; w++) begin
       limit_reached[w] = restarts_q[w] == RESTART_W'(RESTART_LIMIT);
@@ -542,6 +544,7 @@ module dkt_walk
 
   `DKT_ASSERT(HoldMatchesCounts, restart_hold_o == (limit_reached != '0))
   `DKT_ASSERT(CountsOnlyWhenBusy, (counted & ~busy_q) == '0)
+`endif
 
   `DKT_ASSERT_KNOWN(HoldKnown, restart_hold_o)
 
