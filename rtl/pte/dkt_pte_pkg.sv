@@ -25,7 +25,6 @@ package dkt_pte_pkg;
   } pte_t;
 
   typedef struct packed {
-    logic fault;
     resp_status_e status;
     logic [4:0] cause;
   } access_check_t;
@@ -103,7 +102,6 @@ package dkt_pte_pkg;
     end else if (g_active && !g_allows(g_perm, access, mxr, hlvx)) begin
       status = RESP_GUEST_PAGE_FAULT;
     end
-    check.fault  = status != RESP_OK;
     check.status = status;
     check.cause  = cause_for(status, access);
     return check;
