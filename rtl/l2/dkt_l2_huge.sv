@@ -38,14 +38,14 @@ module dkt_l2_huge
   logic [L2_HUGE_ENTRIES-1:0] used_next;
   logic [HUGE_W-1:0] same_index;
   logic [HUGE_W-1:0] free_index;
-  logic [HUGE_W-1:0] unused_index;
+  logic [HUGE_W-1:0] cold_index;
   logic [HUGE_W-1:0] victim;
   logic same_any;
   logic [L2_HUGE_ENTRIES-1:0] unused_same_grant;
   logic [L2_HUGE_ENTRIES-1:0] unused_free_grant;
-  logic [L2_HUGE_ENTRIES-1:0] unused_recent_grant;
+  logic [L2_HUGE_ENTRIES-1:0] unused_cold_grant;
   logic free_any;
-  logic unused_any;
+  logic cold_any;
   logic write_commit;
   huge_entry_t fill_entry;
 
@@ -168,14 +168,14 @@ module dkt_l2_huge
 
   dkt_find_first #(
     .WIDTH(L2_HUGE_ENTRIES)
-  ) u_unused (
+  ) u_cold (
     .req_i  (~used_q),
-    .grant_o(unused_recent_grant),
-    .index_o(unused_index),
-    .found_o(unused_any)
+    .grant_o(unused_cold_grant),
+    .index_o(cold_index),
+    .found_o(cold_any)
   );
 
-  assign victim = same_any ? same_index : free_any ? free_index : unused_any ? unused_index : '0;
+  assign victim = same_any ? same_index : free_any ? free_index : cold_any ? cold_index : '0;
 
   // doomed already covers a kill or probe in the fill cycle itself
   assign write_commit = fill_valid_i && !fill_i.doomed;
