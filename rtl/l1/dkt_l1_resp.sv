@@ -162,9 +162,9 @@ module dkt_l1_resp
   assign core_resp_valid_o = found;
 
   // fence drains
-  // a drain waits for the response held on the port at its edge and for the hit that the
-  // second stage holds just after it, each the first of its kind taken later, so one take
-  // clears that bit in every queued drain
+  // A drain waits for the response held on the port at its edge and for the hit that the second
+  // stage holds just after it. Each of the two is the next of its kind to be taken, so one take
+  // clears that bit in every queued drain.
   assign drain_new_port = drain_held_q && !taken;
   assign drain_new_pipe = pipe_valid_i && !pipe_taken_o;
   assign drain_head_port = wait_port_q[drain_head_q] && !taken;
