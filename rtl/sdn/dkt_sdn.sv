@@ -462,9 +462,6 @@ module dkt_sdn
   assign fence_done_o = done_found;
   assign fence_done_id_o = done_index;
 
-  logic unused;
-  assign unused = ^{cmd_status_valid_i};
-
   `DKT_ASSERT(StatusWithStage2, stage2_valid_q == cmd_status_valid_i)
   `DKT_ASSERT(ParkNeverOverflows, !park_push || park_push_ready)
   `DKT_ASSERT(L2WaitNeverOverflows, !l2_wait_push || l2_wait_push_ready)
