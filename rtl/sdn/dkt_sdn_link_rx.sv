@@ -29,7 +29,7 @@ module dkt_sdn_link_rx
   logic req_push;
   logic req_push_ready;
   logic req_consumed;
-  logic [$clog2(CREDITS+1)-1:0] req_count;
+  logic [$clog2(CREDITS+1)-1:0] unused_req_count;
   logic [SDN_CLASSES-1:0] credit_q;
   logic [SDN_CLASSES-1:0] credit_d;
 
@@ -50,7 +50,7 @@ module dkt_sdn_link_rx
     .out_valid_o(req_valid_o),
     .out_ready_i(req_pop_i),
     .out_data_o (req_flit_o),
-    .count_o    (req_count)
+    .count_o    (unused_req_count)
   );
 
   // credit pulses, registered so that they stay low in reset
@@ -71,9 +71,6 @@ module dkt_sdn_link_rx
   end
 
   assign rx_credit_o = credit_q;
-
-  logic unused;
-  assign unused = ^req_count;
 
   `DKT_ASSERT(ReqBufferNoOverflow, !req_push || req_push_ready)
   `DKT_ASSERT(ReqPopHasEntry, !req_pop_i || req_valid_o)

@@ -209,7 +209,7 @@ module dkt_sdn_tree
   logic [SDN_TAGS-1:0] tag_busy_q;
   logic [SDN_TAGS-1:0] own_complete_q;
   tag_owner_t [SDN_TAGS-1:0] tag_owner_q;
-  logic [SDN_TAGS-1:0] tag_grant;
+  logic [SDN_TAGS-1:0] unused_tag_grant;
   logic track_answer;
   logic [SDN_TAG_W-1:0] track_answer_tag;
 
@@ -217,7 +217,7 @@ module dkt_sdn_tree
     .WIDTH(SDN_TAGS)
   ) u_tag_pick (
     .req_i  (~tag_busy_q),
-    .grant_o(tag_grant),
+    .grant_o(unused_tag_grant),
     .index_o(tag_o),
     .found_o(tag_free_o)
   );
@@ -251,7 +251,7 @@ module dkt_sdn_tree
   logic own_pop;
   logic own_push_ready;
   sdn_flit_t own_flit;
-  logic [$clog2(SDN_TAGS+1)-1:0] own_count;
+  logic [$clog2(SDN_TAGS+1)-1:0] unused_own_count;
 
   dkt_fifo #(
     .WIDTH($bits(sdn_flit_t)),
@@ -266,7 +266,7 @@ module dkt_sdn_tree
     .out_valid_o(own_valid),
     .out_ready_i(own_pop),
     .out_data_o (own_flit),
-    .count_o    (own_count)
+    .count_o    (unused_own_count)
   );
 
   // requests toward the root, or into the order at the root
@@ -307,7 +307,7 @@ module dkt_sdn_tree
   logic apply_fire;
   logic track_full;
   logic [TRACK_SLOT_W-1:0] track_slot;
-  logic [$clog2(APPLY_DEPTH+1)-1:0] apply_count;
+  logic [$clog2(APPLY_DEPTH+1)-1:0] unused_apply_count;
   apply_entry_t apply_entry;
   apply_entry_t apply_push;
 
@@ -348,7 +348,7 @@ module dkt_sdn_tree
     .out_valid_o(apply_valid_o),
     .out_ready_i(apply_pop_i),
     .out_data_o (apply_entry),
-    .count_o    (apply_count)
+    .count_o    (unused_apply_count)
   );
 
   assign apply_fence_o = apply_entry.fence;
@@ -463,10 +463,6 @@ module dkt_sdn_tree
       done_ready[child] = down_tx_rsp_ready[child] && !hold_down_valid[child];
     end
   end
-
-  // unexpected messages and bookkeeping
-  logic unused;
-  assign unused = ^{own_count, apply_count, tag_grant};
 
   `DKT_ASSERT(OwnQueueNeverFull, !bcast_valid_i || own_push_ready)
   `DKT_ASSERT(BroadcastHasTag, !bcast_valid_i || tag_free_o)
