@@ -28,7 +28,10 @@ module dkt_sdn_track
   input logic      [NUM_CHILDREN-1:0] child_ack_i,
   input sdn_flit_t [NUM_CHILDREN-1:0] child_ack_flit_i,
   input logic                         parent_done_i,
+  // a done is matched to its entry by origin and tag alone
+  /* verilator lint_off UNUSEDSIGNAL */
   input sdn_flit_t                    parent_done_flit_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ack toward the parent
   output logic      ack_valid_o,
@@ -186,10 +189,6 @@ module dkt_sdn_track
       end
     end
   end
-
-  // unexpected messages, the flits are read only here
-  logic unused;
-  assign unused = ^{parent_done_flit_i, child_ack_flit_i};
 
   // pointer order from the oldest live entry: done level, ack, write
   logic [PTR_W-1:0] live_count;
