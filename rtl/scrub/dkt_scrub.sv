@@ -102,7 +102,6 @@ module dkt_scrub
           drain_d = drain_q - DRAIN_W'(1);
         end
       end
-      default: state_d = SWEEP_IDLE;
     endcase
   end
 
