@@ -10,7 +10,7 @@ module dkt_wc_array
   input logic clk_i,
   input logic rst_ni,
 
-  // stored entries, decoded by the owner; entry_t must have a table_ppn field
+  // stored entries, decoded by the owner, whose entry_t has a table_ppn field
   output logic   [ENTRIES-1:0] valid_o,
   output entry_t [ENTRIES-1:0] entry_o,
 
