@@ -263,6 +263,7 @@ module dkt_gtlb
   dkt_gtlb_fill u_fill (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .alive_i          (alive_q),
     .fill_valid_i     (fill_valid_i),
     .fill_ready_o     (fill_ready_o),
     .fill_i           (fill_i),

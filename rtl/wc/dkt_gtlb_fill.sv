@@ -6,6 +6,7 @@ module dkt_gtlb_fill
 (
   input logic clk_i,
   input logic rst_ni,
+  input logic alive_i,
 
   input  logic         fill_valid_i,
   output logic         fill_ready_o,
@@ -32,7 +33,6 @@ module dkt_gtlb_fill
   output gtlb_way_t   way_o
 );
 
-  logic alive_q;
   fill_state_e state_d;
   fill_state_e state_q;
   gtlb_entry_t entry_q;
@@ -46,15 +46,7 @@ module dkt_gtlb_fill
   logic port_fenced;
   logic fenced;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alive_q <= 1'b0;
-    end else begin
-      alive_q <= 1'b1;
-    end
-  end
-
-  assign fill_ready_o = alive_q && state_q == FILL_IDLE;
+  assign fill_ready_o = alive_i && state_q == FILL_IDLE;
   assign take = fill_valid_i && fill_ready_o;
   assign fill_note_valid_o = take;
   assign fill_note_o = '{vmid_idx: fill_i.vmid_idx, size: fill_i.size, g_epoch: fill_i.g_epoch};
