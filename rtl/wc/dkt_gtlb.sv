@@ -491,7 +491,7 @@ module dkt_gtlb
   assign resp_valid_o = resp_valid_q;
   assign resp_o = resp_q;
 
-  // slot bookkeeping; the compare result wins over an issue of the same slot
+  // slot bookkeeping, a compare result wins over an issue of the same slot
   always_comb begin
     slot_valid_d = slot_valid_q;
     slot_fresh_d = slot_fresh_q;
@@ -546,8 +546,8 @@ module dkt_gtlb
     end
   end
 
-  // valid flops and plru; a fill written at the edge of a clear of the same way wins,
-  // because the clear was decided on the old contents
+  // A fill written at the edge of a clear of the same way wins over the clear, because the clear
+  // was decided on the old contents.
   always_comb begin
     valid_d = valid_q;
     plru_d  = plru_q;
