@@ -26,9 +26,11 @@ module dkt_l2
   output logic          fill_note_valid_o,
   output l2_fill_note_t fill_note_o,
 
-  // contexts and fences
+  // contexts and fences, the g-stage epochs, size bits and kill flag belong to other units
+  /* verilator lint_off UNUSEDSIGNAL */
   input  ctx_state_t ctx_state_i,
   input  ctx_kill_t  kill_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  va_probe_t  va_probe_i,
   output logic       probe_ready_o,
   output logic       probe_done_o,
@@ -43,7 +45,6 @@ module dkt_l2
   logic alive_q;
   ctx_select_t kill_select;
   ctx_select_t probe_select;
-  logic unused_state;
 
   // front end
   logic [NUM_CORES-1:0] accept;
@@ -95,10 +96,6 @@ module dkt_l2
       alive_q <= 1'b1;
     end
   end
-
-  // g-stage epochs and size-present bits belong to other units
-  assign unused_state = ^{kill_i.g_stage, ctx_state_i.g_epoch, ctx_state_i.vmid_sizes,
-                          ctx_state_i.ctx_sizes, ctx_state_i.g_sizes};
 
   assign kill_select.valid = kill_i.valid;
   assign kill_select.vmid_mask = kill_i.vmid_mask;
