@@ -77,9 +77,7 @@ module dkt_l2
   logic fill_fenced;
   logic incoming_live;
   logic incoming_fenced;
-  logic fill_huge;
   logic fill_huge_q;
-  l2_bank_t fill_bank;
   l2_bank_t fill_bank_q;
   logic [L2_BANKS-1:0] fill_idle;
   logic fill_leaves;
@@ -123,9 +121,7 @@ module dkt_l2
   // fill input register, doomed by any kill or probe of its context from acceptance on
   assign fill_ready_o = alive_q && (!fill_valid_q || fill_leaves);
   assign fill_accept = fill_valid_i && fill_ready_o;
-  assign fill_huge = fill_huge_q;
-  assign fill_bank = fill_bank_q;
-  assign fill_leaves = fill_valid_q && (fill_huge || fill_doomed_q || fill_idle[fill_bank]);
+  assign fill_leaves = fill_valid_q && (fill_huge_q || fill_doomed_q || fill_idle[fill_bank_q]);
   assign fill_fenced = context_hit(
       kill_select, fill_q.vmid_idx, fill_q.ctx_idx
   ) || context_hit(
@@ -205,8 +201,8 @@ module dkt_l2
       .lookup_grant_o(lookup_grant[bank]),
       .result_valid_o(bank_result_valid[bank]),
       .result_o(bank_result[bank]),
-      .fill_valid_i        (fill_valid_q && !fill_huge && !fill_doomed_q &&
-                            fill_bank == l2_bank_t'(bank) && fill_idle[bank]),
+      .fill_valid_i        (fill_valid_q && !fill_huge_q && !fill_doomed_q &&
+                            fill_bank_q == l2_bank_t'(bank) && fill_idle[bank]),
       .fill_i(fill_op),
       .fill_idle_o(fill_idle[bank]),
       .probe_valid_i(probe_valid[bank]),
@@ -234,7 +230,7 @@ module dkt_l2
     .accept_info_i (accept_info),
     .result_valid_o(huge_result_valid),
     .result_o      (huge_result),
-    .fill_valid_i  (fill_valid_q && fill_huge),
+    .fill_valid_i  (fill_valid_q && fill_huge_q),
     .fill_i        (fill_op),
     .vs_epoch_i    (ctx_state_i.vs_epoch),
     .ctx_epoch_i   (ctx_state_i.ctx_epoch),
