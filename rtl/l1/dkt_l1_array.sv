@@ -41,7 +41,7 @@ module dkt_l1_array
   tlb_data_t [L1_ENTRIES-1:0]            data_q;
 
   logic      [L1_ENTRIES-1:0]            hit;
-  logic      [L1_ENTRIES-1:0]            maint_hit;
+  logic      [L1_ENTRIES-1:0]            side_hit;
   logic      [L1_ENTRIES-1:0]            same_virt;
   logic      [L1_ENTRIES-1:0]            clear;
   logic      [L1_ENTRIES-1:0]            victim;
@@ -59,7 +59,7 @@ module dkt_l1_array
   logic                                  all_used;
   logic                                  overlap;
   logic                                  write;
-  logic      [     VPN_W-1:0]            maint_vpn;
+  logic      [     VPN_W-1:0]            side_vpn;
   logic      [     VPN_W-1:0]            fill_mask;
 
   logic      [   NUM_CUR-1:0]            kill_vmid;
@@ -76,18 +76,18 @@ module dkt_l1_array
     assign probe_ctx[cur] = va_probe_i.valid && va_probe_i.ctx_mask[cur_bind_i[cur].ctx_idx];
   end
 
-  // the second compare port serves probes first, refills otherwise
-  assign maint_vpn = va_probe_i.valid ? va_probe_i.vpn : fill_vpn_i;
+  // the side compare port serves probes first, refills otherwise
+  assign side_vpn = va_probe_i.valid ? va_probe_i.vpn : fill_vpn_i;
   assign fill_mask = size_mask(fill_data_i.size);
 
   for (genvar entry = 0; entry < L1_ENTRIES; entry++) begin : g_entry
     logic [VPN_W-1:0] entry_mask;
-    logic [VPN_W-1:0] maint_mask;
+    logic [VPN_W-1:0] side_mask;
     logic             global_map;
     logic             virt;
 
     assign entry_mask = size_mask(data_q[entry].size);
-    assign maint_mask = va_probe_i.valid ? entry_mask & size_mask(
+    assign side_mask = va_probe_i.valid ? entry_mask & size_mask(
         data_q[entry].vs_size
     ) : entry_mask & fill_mask;
     assign global_map = data_q[entry].global_map;
@@ -95,12 +95,12 @@ module dkt_l1_array
 
     assign hit[entry] = valid_q[entry] && virt == lookup_virt_i
                      && ((vpn_q[entry] ^ lookup_vpn_i) & entry_mask) == '0;
-    assign maint_hit[entry] = ((vpn_q[entry] ^ maint_vpn) & maint_mask) == '0;
+    assign side_hit[entry] = ((vpn_q[entry] ^ side_vpn) & side_mask) == '0;
     assign same_virt[entry] = valid_q[entry] && virt == fill_virt_i;
 
     assign clear[entry] = kill_vmid[virt]
                        || (!global_map && kill_ctx[virt])
-                       || (maint_hit[entry] && (global_map ? probe_global[virt] : probe_ctx[virt]))
+                       || (side_hit[entry] && (global_map ? probe_global[virt] : probe_ctx[virt]))
                        || (global_map ? flush_global_i[virt] : flush_i[virt]);
   end
 
@@ -125,7 +125,7 @@ module dkt_l1_array
   dkt_any_match #(
     .WIDTH(L1_ENTRIES)
   ) u_overlap (
-    .in_i (same_virt & maint_hit),
+    .in_i (same_virt & side_hit),
     .any_o(overlap)
   );
 
