@@ -77,7 +77,7 @@ module dkt_l1_array
   end
 
   // the side compare port serves probes first, refills otherwise
-  assign side_vpn = va_probe_i.valid ? va_probe_i.vpn : fill_vpn_i;
+  assign side_vpn  = va_probe_i.valid ? va_probe_i.vpn : fill_vpn_i;
   assign fill_mask = size_mask(fill_data_i.size);
 
   for (genvar entry = 0; entry < L1_ENTRIES; entry++) begin : g_entry

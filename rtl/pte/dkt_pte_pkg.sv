@@ -26,7 +26,7 @@ package dkt_pte_pkg;
 
   typedef struct packed {
     resp_status_e status;
-    logic [4:0] cause;
+    logic [4:0]   cause;
   } access_check_t;
 
   // structural outcome of one pte beat

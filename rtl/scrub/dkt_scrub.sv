@@ -87,7 +87,7 @@ module dkt_scrub
     drain_d = drain_q;
 
     unique case (state_q)
-      SWEEP_IDLE: state_d = SWEEP_START;
+      SWEEP_IDLE:  state_d = SWEEP_START;
       SWEEP_START: state_d = SWEEP_SCAN;
       SWEEP_SCAN: begin
         if (l2_pending_d == '0 && !gtlb_pending_d) begin

@@ -242,8 +242,7 @@ module dkt_walk
       wait_vswc_d[w] = (wait_vswc_q[w] && !vswc_answer) || vswc_taken[w];
       wait_gtlb_d[w] = (wait_gtlb_q[w] && !gtlb_answer) || gtlb_taken[w];
       wait_read_d[w] = (wait_read_q[w] && !beat) || read_taken[w];
-      result_d[w] = (result_q[w] && !done_taken[w])
-                 || (written && wb_next == NEXT_DONE);
+      result_d[w] = (result_q[w] && !done_taken[w]) || (written && wb_next == NEXT_DONE);
       commit_d[w] = (commit_q[w] && !commit_taken[w])
                  || (written && wb_next == NEXT_DONE && wb_state.fault_point == FAULT_AT_NONE
                      && !wb_state.skip_fill && !poisoned_q[w]);

@@ -14,13 +14,13 @@ module dkt_gtlb_fill
   output logic         fill_note_valid_o,
   output g_fill_note_t fill_note_o,
 
-  input logic [VMID_ENTRIES-1:0][EPOCH_W-1:0] g_epoch_i,
+  input logic       [VMID_ENTRIES-1:0][EPOCH_W-1:0] g_epoch_i,
   // only a g-stage kill reaches the g-tlb
   /* verilator lint_off UNUSEDSIGNAL */
-  input ctx_kill_t                            kill_i,
+  input ctx_kill_t                                  kill_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input gpa_probe_t                           gpa_probe_i,
-  input logic                                 covered_i,
+  input gpa_probe_t                                 gpa_probe_i,
+  input logic                                       covered_i,
 
   // ram side
   input  gtlb_op_e    op_i,
@@ -69,7 +69,9 @@ module dkt_gtlb_fill
   // a kill or arriving probe dooms a fill at any stage, the write included
   assign fenced = kill_i.valid && kill_i.g_stage && kill_i.vmid_mask[entry_q.vmid_idx]
                || gpa_probe_i.valid && gpa_probe_i.vmid_mask[entry_q.vmid_idx]
-               && g_leaf_contains(entry_q.gppn, entry_q.size, gpa_probe_i.gppn);
+               && g_leaf_contains(
+      entry_q.gppn, entry_q.size, gpa_probe_i.gppn
+  );
 
   always_comb begin
     state_d = state_q;
@@ -125,7 +127,8 @@ module dkt_gtlb_fill
   assign way_o = way_q;
 
   `DKT_ASSERT(CheckAfterRead, state_q != FILL_CHECK || $past(op_i) == OP_FILL_READ)
-  `DKT_ASSERT(FillSizeNative, !fill_valid_i || fill_i.size inside {SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G})
+  `DKT_ASSERT(FillSizeNative,
+              !fill_valid_i || fill_i.size inside {SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G})
   // The walker withdraws a waiting fill when its walk is poisoned, so only the payload of a
   // fill that is still offered has to hold.
   `DKT_ASSERT(FillHeld, !($past(fill_valid_i && !fill_ready_o) && fill_valid_i) || $stable(fill_i))
