@@ -44,7 +44,8 @@ export CORE_UTILIZATION = 40
 export CORE_MARGIN = 10
 export PLACE_DENSITY = 0.55
 
-# Hold is repaired on estimated wires to zero slack. Routed wires left dkt_walk 5.2 ps short of it
-# at the fast corner, so that unit aims 10 ps above zero. The other units keep no margin, because
-# the resizer then runs out of hold buffers on small units whose inputs reach flops directly.
-export HOLD_SLACK_MARGIN = $(if $(filter dkt_walk,$(DKT_UNIT)),10,0)
+# Hold is repaired on estimated wires, and routed wires at the fast corner come out a few ps short
+# of that (0.3 ps in dkt_sdn_relookup, 5.2 ps in dkt_walk), so the repair aims above zero. A wide
+# margin on every unit makes the resizer run out of hold buffers on small units whose inputs reach
+# flops directly, so only dkt_walk gets 10 ps.
+export HOLD_SLACK_MARGIN = $(if $(filter dkt_walk,$(DKT_UNIT)),10,2)
