@@ -103,6 +103,7 @@ make test.
 | `make synth` | ASAP7 synthesis of `dkt_top` and slow-corner timing of the netlist (outside CI) |
 | `make pnr` | ASAP7 layout of every unit at the reduced sizes, timed at both corners (outside CI, `PNR_UNITS` to select) |
 | `make gate` | `dv/tb` smoke at the reduced sizes on the RTL and on the synthesized netlist, and the reset check from X in Icarus (outside CI) |
+| `make format`, `make format-check` | Verible formatting of every SystemVerilog file, in place or as a check (outside CI) |
 
 `make gate` and `make pnr` run at the reduced sizes that the define
 `DKT_SMALL` selects (four cores, two walkers and smaller arrays, listed in
