@@ -12,6 +12,7 @@ dv/tb/tb_pkg.sv
 dv/tb/tb_top.sv
 dv/tb/tb_l2_req_monitor.sv
 dv/tb/tb_l2_probe_monitor.sv
+dv/tb/tb_l2_guard_monitor.sv
 dv/tb/tb_epoch_monitor.sv
 dv/tb/tb_hold_monitor.sv
 dv/tb/tb_arrays_top_monitor.sv

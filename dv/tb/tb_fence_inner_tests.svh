@@ -561,6 +561,7 @@ class tb_guard_watch;
   typedef struct {
     logic [VPN_W-1:0] vpn;
     longint cycle;
+    longint stamp;
     longint first_miss;
   } probe_t;
 
@@ -577,20 +578,97 @@ class tb_guard_watch;
   static longint probe_wait_max = 0;
   static bit trace = 1'b0;
 
+  // lookups granted by a bank ahead of a covering probe that waited there
+  static int banks = 0;
+  static longint slot_stamp[NUM_CORES][L1_SLOTS];
+  static longint last_tick = 0;
+  static longint period = 1;
+  static longint bank_guarded = 0;
+  static longint bank_guarded_before = 0;
+  static longint bank_lead_max = 0;
+  static longint bank_hits_before = 0;
+  static longint bank_absent = 0;
+
   static function void reset();
     queued.delete();
   endfunction
 
   static function void tick();
     cycle++;
+    if ($time > last_tick) period = $time - last_tick;
+    last_tick = $time;
+  endfunction
+
+  static function longint now();
+    return longint'($time);
+  endfunction
+
+  static function int register_bank();
+    return banks++;
+  endfunction
+
+  // a lookup handshaken after the probe was issued must miss while the probe waits in its bank
+  static function void bank_guard(int bank, int core, logic [SLOT_W-1:0] slot, longint vpn,
+                                  int size, longint handshake, longint granted, longint since,
+                                  longint popped, logic present, logic hit, logic stale);
+    bit after = handshake > since;
+    longint lead = (popped - granted) / period;
+    if (trace)
+      tb_log::info($sformatf(
+                   "guard watch: bank %0d core %0d slot %0d page %h size %0d %s, %s the probe, granted %0d cycles before its pop, entry %s, stale %b",
+                   bank,
+                   core,
+                   slot,
+                   vpn,
+                   size,
+                   hit ? "hits" : "misses",
+                   after ? "looked up after" : "looked up before",
+                   lead,
+                   present ? "held" : "absent",
+                   stale
+                   ));
+    if (!present) begin
+      bank_absent++;
+      return;
+    end
+    if (!after) begin
+      if (hit) begin
+        bank_hits_before++;
+        return;
+      end
+      bank_guarded_before++;
+      if (lead > bank_lead_max) bank_lead_max = lead;
+      return;
+    end
+    if (hit) begin
+      tb_log::error($sformatf(
+                    "l2 bank %0d hit for core %0d slot %0d page %h, granted %0d cycles before it took a covering probe issued before the lookup",
+                    bank,
+                    core,
+                    slot,
+                    vpn,
+                    lead
+                    ));
+      return;
+    end
+    bank_guarded++;
+    if (lead > bank_lead_max) bank_lead_max = lead;
   endfunction
 
   static function void probe(logic [VPN_W-1:0] vpn);
     probe_t entry;
     entry.vpn = vpn;
     entry.cycle = cycle;
+    entry.stamp = now();
     entry.first_miss = -1;
     queued.push_back(entry);
+  endfunction
+
+  // time at which the newest probe of a page still queued was issued to dkt_l2
+  static function longint issued(logic [VPN_W-1:0] vpn);
+    for (int q = queued.size() - 1; q >= 0; q--)
+    if (queued[q].vpn == vpn && queued[q].stamp < now()) return queued[q].stamp;
+    return now();
   endfunction
 
   static function void done();
@@ -613,6 +691,7 @@ class tb_guard_watch;
   static function void lookup(int core, logic [SLOT_W-1:0] slot, logic [VPN_W-1:0] vpn);
     slot_vpn[core][slot]   = vpn;
     slot_cycle[core][slot] = cycle;
+    slot_stamp[core][slot] = now();
     if (trace && watching && vpn == watched)
       tb_log::info($sformatf(
                    "guard watch: core %0d slot %0d looks up in cycle %0d, %0d probes queued",
@@ -655,26 +734,229 @@ class tb_guard_watch;
   endfunction
 endclass
 
-// An address fence's probe waits behind a stream of probes to the same bank while a cold core
-// looks up the fenced page, whose old translation is still in the L2. No lookup made after the
-// probe was issued may hit while it waits, and once the fence is answered the core must see the
-// new tables.
+// one L2 bank: its lookups of the watched page against the probes that wait in its queue
+class tb_bank_guard;
+  typedef struct {
+    int core;
+    logic [SLOT_W-1:0] slot;
+    logic [VPN_W-1:0] vpn;
+    page_size_e size;
+    logic [VMID_IDX_W-1:0] vmid_idx;
+    logic [CTX_IDX_W-1:0] ctx_idx;
+    logic stale;
+    longint granted;
+    longint handshake;
+    logic [dkt_l2_pkg::PROBE_DEPTH-1:0] waiting;
+    longint waiting_since[dkt_l2_pkg::PROBE_DEPTH];
+    logic [dkt_l2_pkg::PROBE_DEPTH-1:0] confirmed;
+    longint popped[dkt_l2_pkg::PROBE_DEPTH];
+    logic present;
+    bit answered;
+    logic hit;
+  } grant_t;
+
+  typedef struct {
+    logic [VPN_W-1:0] vpn;
+    page_size_e size;
+    logic [VMID_IDX_W-1:0] vmid_idx;
+    logic [CTX_IDX_W-1:0] ctx_idx;
+  } held_t;
+
+  int bank;
+  dkt_l2_pkg::l2_probe_t ring_held[dkt_l2_pkg::PROBE_DEPTH];
+  logic [dkt_l2_pkg::PROBE_DEPTH-1:0] ring_live;
+  logic [dkt_l2_pkg::PROBE_DEPTH-1:0] ring_popped;
+  longint ring_since[dkt_l2_pkg::PROBE_DEPTH];
+  grant_t grants[$];
+  held_t held[$];
+
+  function new();
+    bank = tb_guard_watch::register_bank();
+    reset();
+  endfunction
+
+  function void reset();
+    ring_live   = '0;
+    ring_popped = '0;
+    grants.delete();
+    held.delete();
+  endfunction
+
+  function logic watched_page(logic [VPN_W-1:0] vpn, page_size_e size);
+    return ((vpn ^ tb_guard_watch::watched) & size_mask(size)) == '0;
+  endfunction
+
+  function logic covers(dkt_l2_pkg::l2_probe_t probe, logic [VPN_W-1:0] vpn, page_size_e size,
+                        logic [VMID_IDX_W-1:0] vmid_idx, logic [CTX_IDX_W-1:0] ctx_idx);
+    return ((probe.vpn ^ vpn) & size_mask(size)) == '0 &&
+        (probe.vmid_mask[vmid_idx] || probe.ctx_mask[ctx_idx]);
+  endfunction
+
+  // an entry that hit here and has not been removed by a probe or a kill since
+  function logic present(logic [VPN_W-1:0] vpn, page_size_e size);
+    foreach (held[h])
+    if (held[h].size == size && ((held[h].vpn ^ vpn) & size_mask(size)) == '0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void forget(dkt_l2_pkg::l2_probe_t probe);
+    for (int h = held.size() - 1; h >= 0; h--)
+    if (covers(probe, held[h].vpn, held[h].size, held[h].vmid_idx, held[h].ctx_idx)) held.delete(h);
+  endfunction
+
+  // A grant is settled once it is answered and each probe it waited on has been taken by this
+  // bank or has left the ring. Returns whether a held entry was kept from a lookup.
+  function logic settle();
+    logic seen = 1'b0;
+    while (grants.size() > 0 && grants[0].answered && grants[0].waiting == '0) begin
+      grant_t entry = grants.pop_front();
+      for (int i = 0; i < dkt_l2_pkg::PROBE_DEPTH; i++) begin
+        if (!entry.confirmed[i]) continue;
+        tb_guard_watch::bank_guard(bank, entry.core, entry.slot, longint'(entry.vpn),
+                                   int'(entry.size), entry.handshake, entry.granted,
+                                   entry.waiting_since[i], entry.popped[i], entry.present,
+                                   entry.hit, entry.stale);
+        seen |= entry.present && !entry.hit;
+        break;
+      end
+    end
+    return seen;
+  endfunction
+
+  function logic step(
+      logic [NUM_CORES-1:0] lookup_valid, dkt_l2_pkg::l2_lookup_t [NUM_CORES-1:0] lookup,
+      logic [NUM_CORES-1:0] lookup_grant, logic result_valid, dkt_l2_pkg::l2_result_t result,
+      logic probe_valid, dkt_l2_pkg::l2_probe_ref_t probe_ref, logic probe_pop, logic probe_finish,
+      logic [dkt_l2_pkg::PROBE_INDEX_W-1:0] probe_finish_index,
+      logic [dkt_l2_pkg::PROBE_DEPTH-1:0] ring_valid,
+      dkt_l2_pkg::l2_probe_t [dkt_l2_pkg::PROBE_DEPTH-1:0] ring, dkt_l2_pkg::ctx_select_t kill);
+    longint now = tb_guard_watch::now();
+    int index;
+
+    // ring entries, a new one starts untaken
+    for (int i = 0; i < dkt_l2_pkg::PROBE_DEPTH; i++) begin
+      if (!ring_valid[i] || !ring_live[i] || ring[i] != ring_held[i]) begin
+        ring_popped[i] = 1'b0;
+        foreach (grants[g]) grants[g].waiting[i] = 1'b0;
+      end
+      if (ring_valid[i] && (!ring_live[i] || ring[i] != ring_held[i])) begin
+        ring_held[i]  = ring[i];
+        ring_since[i] = tb_guard_watch::issued(ring[i].vpn);
+      end
+      ring_live[i] = ring_valid[i];
+    end
+
+    // probe taken by this bank
+    if (probe_valid && probe_pop) begin
+      index = int'(probe_ref.index);
+      ring_popped[index] = 1'b1;
+      if (tb_guard_watch::trace && watched_page(ring_held[index].vpn, SIZE_4K))
+        tb_log::info($sformatf(
+                     "guard watch: bank %0d takes the probe in ring entry %0d in cycle %0d, size %0d",
+                     bank,
+                     index,
+                     tb_guard_watch::cycle,
+                     int'(probe_ref.size)
+                     ));
+      foreach (grants[g])
+      if (grants[g].waiting[index]) begin
+        grants[g].waiting[index] = 1'b0;
+        if (probe_ref.size == grants[g].size) begin
+          grants[g].confirmed[index] = 1'b1;
+          grants[g].popped[index] = now;
+        end
+      end
+    end
+
+    // entries of the watched page
+    if (probe_finish) forget(ring_held[probe_finish_index]);
+    if (kill.valid)
+      for (int h = held.size() - 1; h >= 0; h--)
+      if (kill.vmid_mask[held[h].vmid_idx] || kill.ctx_mask[held[h].ctx_idx]) held.delete(h);
+
+    // lookups of the watched page granted here
+    for (int c = 0; c < NUM_CORES; c++)
+    if (lookup_valid[c] && lookup_grant[c] && watched_page(lookup[c].vpn, lookup[c].size)) begin
+      grant_t entry;
+      entry.core = c;
+      entry.slot = lookup[c].slot;
+      entry.vpn = lookup[c].vpn;
+      entry.size = lookup[c].size;
+      entry.vmid_idx = lookup[c].vmid_idx;
+      entry.ctx_idx = lookup[c].ctx_idx;
+      entry.stale = lookup[c].stale;
+      entry.granted = now;
+      entry.handshake = -1;
+      entry.confirmed = '0;
+      entry.answered = 1'b0;
+      entry.hit = 1'b0;
+      entry.present = present(lookup[c].vpn, lookup[c].size);
+      for (int i = 0; i < dkt_l2_pkg::PROBE_DEPTH; i++) begin
+        entry.waiting[i] = ring_live[i] && !ring_popped[i] && covers(
+            ring_held[i], lookup[c].vpn, lookup[c].size, lookup[c].vmid_idx, lookup[c].ctx_idx);
+        entry.waiting_since[i] = ring_since[i];
+        entry.popped[i] = -1;
+      end
+      if (tb_guard_watch::trace)
+        tb_log::info($sformatf(
+                     "guard watch: bank %0d grants core %0d slot %0d in cycle %0d, ring %b untaken %b covering %b, entry %s, stale %b",
+                     bank,
+                     c,
+                     lookup[c].slot,
+                     tb_guard_watch::cycle,
+                     ring_live,
+                     ring_live & ~ring_popped,
+                     entry.waiting,
+                     entry.present ? "held" : "absent",
+                     lookup[c].stale
+                     ));
+      grants.push_back(entry);
+    end
+
+    // bank result of a granted lookup
+    if (result_valid)
+      foreach (grants[g])
+      if (!grants[g].answered && grants[g].core == int'(result.core)
+          && grants[g].slot == result.slot && grants[g].size == result.size) begin
+        grants[g].answered = 1'b1;
+        grants[g].hit = result.hit;
+        grants[g].handshake = tb_guard_watch::slot_stamp[grants[g].core][grants[g].slot];
+        if (result.hit && !present(grants[g].vpn, grants[g].size)) begin
+          held_t entry;
+          entry.vpn = grants[g].vpn;
+          entry.size = grants[g].size;
+          entry.vmid_idx = grants[g].vmid_idx;
+          entry.ctx_idx = grants[g].ctx_idx;
+          held.push_back(entry);
+        end
+        break;
+      end
+
+    return settle();
+  endfunction
+endclass
+
+// An address fence's probe waits in its L2 bank behind the probes of a fence stream, while aged
+// host lookups take every other bank cycle. The page's old translation is still in the L2. The
+// fencing core looks it up in the cycle after its fence handshake, and a cold core at an offset
+// from the fence offer, so that a lookup made after the probe can age and win the bank while the
+// probe still waits. Such a lookup must miss, and once the fence is answered every core must see
+// the new tables.
 class tb_fence_probe_guard_test extends tb_fence_base;
   localparam int BUSY_PAGES = 120;
   localparam int WARM_CORE = 0;
   localparam int FENCE_CORE = 1;
-  localparam int FIRST_BUSY_CORE = 2;
-  localparam int LAST_BUSY_CORE = 5;
+  localparam int CONFIRM_CORE = 2;
   localparam int PROBE_CORE = 6;
   localparam int LOOKUP_CORE = 7;
   localparam int LEAD = 40;
-  localparam int FIRST_OFFSET = -16;
-  localparam int LAST_OFFSET = 16;
+  localparam int PASSES = 160;
+  localparam int FIRST_OFFSET = -12;
+  localparam int OFFSETS = 20;
 
   int vs;
   int g;
-  int busy_vs;
-  int busy_g;
+  int busy_space;
   int probe_vs;
   int probe_g;
   longint unsigned page;
@@ -682,38 +964,55 @@ class tb_fence_probe_guard_test extends tb_fence_base;
   bit busy_on;
   int passes;
   int old_answers;
+  bit superpage;
 
   function new(tb_env test_env);
     super.new(test_env);
+    superpage = $test$plusargs("superpage");
     busy_on = 1'b0;
     passes = 0;
     old_answers = 0;
   endfunction
 
-  // the busy pages share the fenced page's 2M region and bits 16 and 12, so all its banks
+  // A 4K page shares its banks with the pages of its 2M region that agree in bits 16 and 12. The
+  // bank of a 2M entry never holds a 4K entry of its own region, so its busy pages are taken
+  // from other regions by the bank of their 4K entries.
+  function bit same_bank(longint unsigned va);
+    if (!superpage) return va[16] == page[16] && va[12] == page[12];
+    return dkt_l2_pkg::l2_place(
+        VPN_W'(va >> 12), SIZE_4K
+    ).bank == dkt_l2_pkg::l2_place(
+        VPN_W'(page >> 12), SIZE_2M
+    ).bank;
+  endfunction
+
   virtual function void build();
-    longint unsigned region;
+    longint unsigned base;
     longint unsigned gpa = 64'h2_0000_0000;
     int count = 0;
 
-    vs   = guest_space(9, 9, PAGE_4K, g);
-    page = dkt_dpi_map_random(vs, PAGE_4K, VS_RWX);
-    check_address(page, "the fenced page");
-    if (page == NO_ADDRESS) return;
-    void'(dkt_dpi_cover(vs, page, PAGE_4K, G_RWX));
+    if (superpage) begin
+      base = nested(9, 9, PAGE_2M, PAGE_2M, vs, g);
+      if (base == NO_ADDRESS) return;
+      page = base + 64'h5_3000;
+    end else begin
+      vs   = guest_space(9, 9, PAGE_4K, g);
+      page = dkt_dpi_map_random(vs, PAGE_4K, VS_RWX);
+      check_address(page, "the fenced page");
+      if (page == NO_ADDRESS) return;
+      void'(dkt_dpi_cover(vs, page, PAGE_4K, G_RWX));
+      base = page & ~64'h1f_ffff;
+    end
 
-    busy_vs  = guest_space(9, 9, PAGE_4K, busy_g);
-    probe_vs = guest_space(9, 9, PAGE_4K, probe_g);
-    region   = page & ~64'h1f_ffff;
+    busy_space = host_space(9);
+    probe_vs   = guest_space(9, 9, PAGE_4K, probe_g);
+    for (int group = 1; group <= (superpage ? 64 : 1); group++)
     for (int index = 0; index < 512 && count < BUSY_PAGES; index++) begin
+      longint unsigned region = superpage ? base ^ (longint'(group) << 21) : base;
       longint unsigned va = region | (longint'(index) << 12);
-      if (va[16] != page[16] || va[12] != page[12] || va == page) continue;
+      if (!same_bank(va) || va == page) continue;
       busy[count] = va;
-      if (dkt_dpi_map(
-              busy_vs, va, gpa + (longint'(count) << 12), PAGE_4K, VS_RWX
-          ) != 0 || dkt_dpi_cover(
-              busy_vs, va, PAGE_4K, G_RWX
-          ) < 0)
+      if (dkt_dpi_map(busy_space, va, gpa + (longint'(count) << 12), PAGE_4K, VS_RWX) != 0)
         tb_log::error("test setup: busy page");
       if (dkt_dpi_map(
               probe_vs, va, gpa + (longint'(count) << 12), PAGE_4K, VS_RWX
@@ -726,15 +1025,21 @@ class tb_fence_probe_guard_test extends tb_fence_base;
     if (count < BUSY_PAGES) tb_log::error("test setup: too few busy pages");
   endfunction
 
-  // lookups of another vm age in the banks, and address fences of a third vm fill the probe queue
+  // The warming core looks up host pages only, so its L1 keeps the guest entry of the page.
+  function bit busy_core(int core);
+    return core == WARM_CORE || (core >= CONFIRM_CORE && core < PROBE_CORE);
+  endfunction
+
+  // Host lookups from five cores age in the bank, and address fences of another VM keep the
+  // probe queue as full as the L2 lets it be.
   task keep_busy();
     int next[NUM_CORES];
     int fences = 0;
     foreach (next[c]) next[c] = c * 17;
     while (busy_on && !env.hung) begin
-      for (int c = FIRST_BUSY_CORE; c <= LAST_BUSY_CORE; c++)
-      if (env.cores[c].queue.size() < 2) begin
-        void'(send(c, request(busy_vs, busy[next[c]%BUSY_PAGES] + 64'h10, ACC_LOAD), "busy"));
+      for (int c = 0; c < NUM_CORES; c++)
+      if (busy_core(c) && env.cores[c].queue.size() < 2) begin
+        void'(send(c, request(busy_space, busy[next[c]%BUSY_PAGES] + 64'h10, ACC_LOAD), "busy"));
         next[c]++;
       end
       if (env.cores[PROBE_CORE].queue.size() < 2) begin
@@ -749,35 +1054,50 @@ class tb_fence_probe_guard_test extends tb_fence_base;
       end
       @(posedge env.vif.clk);
     end
-    for (int c = FIRST_BUSY_CORE; c <= PROBE_CORE; c++) env.cores[c].queue.delete();
+    for (int c = 0; c < NUM_CORES; c++)
+      if (busy_core(c) || c == PROBE_CORE) env.cores[c].queue.delete();
   endtask
 
-  task pass(int offset);
-    string name = $sformatf("probe guard offset %0d", offset);
+  // The lookup queued behind the fence is handshaken in the cycle after it and reaches dkt_l2
+  // two cycles after the probe. The cold core looks up from 12 cycles before the fence offer,
+  // so that its lookup can age in the bank before the probe arrives, to 7 cycles after it,
+  // which covers a fence that waits for its grant.
+  task pass(int delay);
+    string name = $sformatf("probe guard pass %0d", delay);
     core_req_t fence_req = fence(vs, OP_HFENCE_VVMA, 1'b0, page, 1'b0);
-    tb_item warm;
+    int offset = FIRST_OFFSET + delay % OFFSETS;
+    longint start;
     tb_item fence_item;
+    tb_item behind;
     tb_item first;
     tb_item again;
+    tb_item looking_again;
+    tb_item warm_again;
     tb_item cold;
-    longint start;
     int version;
 
     // clear the page everywhere, then hold its old translation in the l2 and in one l1
     void'(send(FENCE_CORE, fence_req, {name, " clean-up"}));
     drain({name, " clean-up"});
-    warm = send(WARM_CORE, request(vs, page + 64'h40, ACC_LOAD), {name, " warm"});
+    void'(send(WARM_CORE, request(vs, page + 64'h40, ACC_LOAD), {name, " warm"}));
     drain({name, " warm"});
+    // A lookup from another core just after the warming walk still misses in the L2 and walks,
+    // so the hit that marks the entry as held comes from a third core.
+    void'(send(CONFIRM_CORE, request(vs, page + 64'h20, ACC_LOAD), {name, " l2 lookup"}));
+    drain({name, " l2 lookup"});
+    void'(send(CONFIRM_CORE + 1, request(vs, page + 64'h30, ACC_LOAD), {name, " l2 hit"}));
+    drain({name, " l2 hit"});
     version = flip(leaf_addr(vs, page), PTE_WRITE);
 
     busy_on = 1'b1;
     fork
       keep_busy();
     join_none
-    env.wait_cycles(LEAD);
+    env.wait_cycles(LEAD + delay);
 
     start = env.cycle - longint'(FIRST_OFFSET) + 2;
     fence_item = send_at(FENCE_CORE, fence_req, name, start);
+    behind = send(FENCE_CORE, request(vs, page + 64'hc0, ACC_LOAD), {name, " lookup behind"});
     first = send_at(
         LOOKUP_CORE,
         request(
@@ -789,34 +1109,44 @@ class tb_fence_probe_guard_test extends tb_fence_base;
         start + longint'(offset)
     );
     wait_answered(fence_item);
+    wait_answered(behind);
     wait_answered(first);
     busy_on = 1'b0;
     @(posedge env.vif.clk);
     drain(name);
+    if (is_old(behind, version)) old_answers++;
     if (is_old(first, version)) old_answers++;
 
-    again = send(LOOKUP_CORE, request(vs, page + 64'h100, ACC_LOAD), {name, " again"});
-    cold  = send(WARM_CORE, request(vs, page + 64'h180, ACC_LOAD), {name, " warm core again"});
+    again = send(FENCE_CORE, request(vs, page + 64'h100, ACC_LOAD), {name, " again"});
+    looking_again =
+        send(LOOKUP_CORE, request(vs, page + 64'h120, ACC_LOAD), {name, " looking core again"});
+    warm_again = send(WARM_CORE, request(vs, page + 64'h140, ACC_LOAD), {name, " warm core again"});
+    cold = send(PROBE_CORE, request(vs, page + 64'h180, ACC_LOAD), {name, " other core"});
     drain({name, " check"});
     if (is_old(again, version))
+      tb_log::error($sformatf("%s: the fencing core kept the old translation after the fence", name
+                    ));
+    if (is_old(looking_again, version))
       tb_log::error($sformatf(
                     "%s: the looking-up core kept the old translation after the fence", name));
-    if (is_old(cold, version))
+    if (is_old(warm_again, version))
       tb_log::error($sformatf("%s: the warming core kept the old translation after the fence", name
                     ));
+    if (is_old(cold, version))
+      tb_log::error($sformatf("%s: another core saw the old translation after the fence", name));
     passes++;
   endtask
 
   virtual task body();
     quiet_memory(3);
     for (int i = 0; i < BUSY_PAGES; i++)
-      void'(send(FIRST_BUSY_CORE + i % 4, request(busy_vs, busy[i], ACC_LOAD), "busy warm-up"));
+      void'(send(CONFIRM_CORE + i % 4, request(busy_space, busy[i], ACC_LOAD), "busy warm-up"));
     drain("busy warm-up");
 
     tb_guard_watch::trace    = $test$plusargs("trace_guard");
     tb_guard_watch::watched  = VPN_W'(page >> 12);
     tb_guard_watch::watching = 1'b1;
-    for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET && !env.hung; offset++) pass(offset);
+    for (int delay = 0; delay < PASSES && !env.hung; delay++) pass(delay);
     tb_guard_watch::watching = 1'b0;
 
     tb_log::measure("fence_probe_guard_passes", $sformatf("%0d", passes));
@@ -825,7 +1155,19 @@ class tb_fence_probe_guard_test extends tb_fence_base;
                     "%0d", tb_guard_watch::miss_lead_max));
     tb_log::measure("fence_probe_guard_probe_wait_max", $sformatf(
                     "%0d", tb_guard_watch::probe_wait_max));
-    tb_log::info($sformatf("%0d first lookups answered from the old tables", old_answers));
+    tb_log::measure("fence_probe_guard_bank_guarded_before", $sformatf(
+                    "%0d", tb_guard_watch::bank_guarded_before));
+    tb_log::measure("fence_probe_guard_bank_guarded_after", $sformatf(
+                    "%0d", tb_guard_watch::bank_guarded));
+    tb_log::measure("fence_probe_guard_bank_lead_max", $sformatf(
+                    "%0d", tb_guard_watch::bank_lead_max));
+    tb_log::info($sformatf(
+                 "%0d hits of lookups made before the probe and granted ahead of it, %0d granted ahead of it with no entry held",
+                 tb_guard_watch::bank_hits_before,
+                 tb_guard_watch::bank_absent
+                 ));
+    tb_log::info($sformatf("%0d lookups behind the fence answered from the old tables", old_answers
+                 ));
     if (tb_guard_watch::queued.size() != 0)
       tb_log::error($sformatf(
                     "%0d probes still queued after the drain, so the probe watch cannot run",
@@ -836,7 +1178,11 @@ class tb_fence_probe_guard_test extends tb_fence_base;
                     "%0d probe_done pulses with no probe queued, so the probe watch cannot run",
                     tb_guard_watch::unmatched_done
                     ));
-    if (tb_guard_watch::guarded == 0)
-      tb_log::error("cover: no lookup of the fenced page missed before its probe was done");
+    if (tb_guard_watch::bank_guarded + tb_guard_watch::bank_guarded_before == 0)
+      tb_log::error(
+          "cover: no lookup of the fenced page won its bank while a covering probe waited there");
+    if (!superpage && tb_guard_watch::bank_guarded == 0)
+      tb_log::error(
+          "cover: no lookup of the fenced page made after its probe was issued won the bank while that probe waited there");
   endtask
 endclass
