@@ -286,16 +286,30 @@ changed.
        then translated on the walking core and on a core that never held it,
        and both must see the new leaf.
    * - fence_probe_guard
-     - The fenced page's old translation is held in the L2 and in one core's
-       L1, and its VS leaf is changed. Four cores keep its banks busy with L2
-       hits of another VM, and a fifth core streams address fences of a third
-       VM on those pages, so the probes queue in the L2. An hfence.vvma for
-       the page is offered, and a cold core offers a lookup of the page from
-       16 cycles before the fence to 16 cycles after it. A monitor on the ports
-       of dkt_l2 flags a hit of the page for a lookup made after its probe was
-       issued while that probe is still queued, and counts lookups of the page
-       that miss before its probe is done (at least one required). Once the
-       fence is answered both cores must see the new leaf.
+     - The fenced page's old translation is held in the L1 of one core and in
+       the L2, where a lookup from another core must hit it. Its VS leaf is
+       then changed. Five cores send host lookups to the page's bank, so that
+       aged lookups take every other bank cycle, and a sixth core streams
+       address fences of another VM on the same pages, so that the probe
+       queue stays as full as ``probe_ready`` lets it be. An hfence.vvma for
+       the page is then offered. The fencing core looks the page up in the
+       cycle after its fence handshake, and a cold core offers a lookup from
+       12 cycles before to 7 cycles after the fence offer, over 160 passes
+       that start the fence one cycle later each time. A monitor on each L2
+       bank follows the probe ring and the probes that the bank takes, and
+       counts lookups of the page that the bank grants before taking a
+       covering probe while an entry of the page that hit in that bank has not
+       been removed since. Such a lookup handshaken at dkt_l2 after the probe
+       was issued must miss. At least one such miss is required, and in the 4K
+       run at least one of a lookup made after the probe was issued
+       (``fence_probe_guard_bank_guarded_before`` and ``_after``). The monitor on the ports of dkt_l2 flags a hit of the
+       page for a lookup made after its probe was issued while that probe is
+       still queued. Once the fence is answered, the fencing, looking-up and
+       warming cores and a core that never held the page must see the new
+       leaf. With ``+superpage`` the page is a 4K page inside a 2M VS leaf
+       over a 2M G leaf, so the guarded entry is 2M and the probe is of a 4K
+       page inside it, and the busy pages are 4K pages of other 2M regions
+       whose entries share the bank of the 2M entry.
    * - l1_hit_global
      - Lookups per cycle at L1 hit as in l1_hit_rate with V alternating, with
        every leaf global in both the host and the guest context of each
