@@ -145,8 +145,9 @@ Commits (dkt_walk to dkt_l2, dkt_vswc, dkt_gtlb)
    Only a fill that is still offered in the next cycle must keep its payload.
    The L2 fill register stores the fill's bank and 1G flag when it accepts
    the fill, so ``fill_ready`` and the fill note follow flops and the banks'
-   idle bits, not the bank hash. The note goes on to the floor check of
-   dkt_ctx, whose kill output reaches dkt_vswc in the same cycle. The walk
+   idle bits, not the bank hash. The note ends in the used and size-present
+   bits of dkt_ctx and takes no part in the floor check of its cycle, so the
+   kill starts from registers of dkt_ctx. The walk
    caches compare a lookup with every valid entry, including those that the
    kill or probe of that cycle clears, and the kill and probe then only gate
    the hit at the response register. Every match belongs to the lookup's own
@@ -157,7 +158,9 @@ Commits (dkt_walk to dkt_l2, dkt_vswc, dkt_gtlb)
 
 Fill notes (dkt_l2, dkt_gtlb to dkt_ctx)
    A fill accepted by an SRAM array sets the size-present bit and the used
-   bit of the epochs it carries, in the cycle it is accepted.
+   bit of the epochs it carries at the closing edge of the cycle in which it
+   is accepted. The floor check reads the used bits as registered, so a note
+   counts for fences whose second stage comes after it.
 
 Fences (dkt_l1 to dkt_sdn to dkt_ctx)
    A slice offers a fence to dkt_sdn, which grants at most one per cycle
@@ -312,9 +315,13 @@ Fence pipeline
      - First lookup compare that sees the fence. SRAM probes start.
 
 A blocked fence is parked in dkt_sdn and retried 16 cycles later, ahead of
-nothing but in rotation with the slices. A fill note that arrives in t+2
-counts toward the used bit of the epoch it carries, so a fill accepted in that
-cycle is killed by the advance.
+nothing but in rotation with the slices. A fill note that arrives in t+2 sets
+its used bit at the closing edge of t+2 and does not take part in the floor
+check of t+2, which keeps the walk commit, the L2 fill register and the note
+compare off the kill path. The fill itself never reaches the array, because
+the L2 fill register drops a fill accepted in the cycle of a kill that names
+its VMID or context, and the G-TLB one that a G-stage kill of its VMID meets.
+The next fence on that register advances it.
 
 Miss path
 ---------

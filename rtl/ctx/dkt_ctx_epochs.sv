@@ -54,10 +54,11 @@ module dkt_ctx_epochs
 
     assign note_hit[entry] = note_current_o && note_idx_i == IDX_W'(entry);
 
-    // A fill accepted in the same cycle as the advance carries the old value
-    // into the array, so it must count as a use of that value.
+    // The floor check reads the used bit as registered, to keep the fill note
+    // off the kill path. A fill accepted in the cycle of a kill that names its
+    // context is dropped at the array port, so it needs no advance.
     assign used_now[entry] = used_q[entry] || note_hit[entry];
-    assign must_advance[entry] = cand_i[entry] && used_now[entry];
+    assign must_advance[entry] = cand_i[entry] && used_q[entry];
     assign at_floor[entry] = epoch_q[entry] + EPOCH_BITS'(1) == floor_q[entry];
     assign floor_block[entry] = must_advance[entry] && at_floor[entry];
     assign advance_o[entry] = must_advance[entry] && apply_i;

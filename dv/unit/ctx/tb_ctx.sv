@@ -790,17 +790,17 @@ module tb_ctx;
 
     blocked = 1'b0;
     for (int v = 0; v < VMID_ENTRIES; v++) begin
-      if (vs_cand[v] && (m_vs[v].used || vs_note_here(v))) begin
+      if (vs_cand[v] && m_vs[v].used) begin
         adv_vs[v] = 1'b1;
         blocked |= at_floor(m_vs[v]);
       end
-      if (g_cand[v] && (m_g[v].used || g_note_here(v))) begin
+      if (g_cand[v] && m_g[v].used) begin
         adv_g[v] = 1'b1;
         blocked |= at_floor(m_g[v]);
       end
     end
     for (int c = 0; c < CTX_ENTRIES; c++) begin
-      if (ctx_cand[c] && (m_cx[c].used || ctx_note_here(c))) begin
+      if (ctx_cand[c] && m_cx[c].used) begin
         adv_ctx[c] = 1'b1;
         blocked |= at_floor(m_cx[c]);
       end
@@ -882,10 +882,10 @@ module tb_ctx;
       if (find_vmid(vm_of(head.key)) >= 0) fail("vmid evicted for a key that is present");
       if (head.evicted_vmid >= 0) fail("second vmid eviction for one resolve");
       if (pinned_vmid(v)) fail($sformatf("pinned vmid %0d evicted", v));
-      if ((m_vs[v].used || vs_note_here(v)) && at_floor(m_vs[v])) fail("vmid eviction onto floor");
-      if ((m_g[v].used || g_note_here(v)) && at_floor(m_g[v])) fail("vmid eviction onto floor");
-      adv_vs[v] = m_vs[v].used || vs_note_here(v);
-      adv_g[v] = m_g[v].used || g_note_here(v);
+      if (m_vs[v].used && at_floor(m_vs[v])) fail("vmid eviction onto floor");
+      if (m_g[v].used && at_floor(m_g[v])) fail("vmid eviction onto floor");
+      adv_vs[v] = m_vs[v].used;
+      adv_g[v] = m_g[v].used;
       clear_vmid[v] = 1'b1;
       resolves[0].evicted_vmid = v;
       stat_vmid_evictions++;
@@ -899,8 +899,8 @@ module tb_ctx;
       if (m_ctx_valid != '1) fail("context evicted while a free entry exists");
       if (head.evicted_ctx >= 0) fail("second context eviction for one resolve");
       if (pinned_ctx(c)) fail($sformatf("pinned context %0d evicted", c));
-      if ((m_cx[c].used || ctx_note_here(c)) && at_floor(m_cx[c])) fail("ctx eviction onto floor");
-      adv_ctx[c] = m_cx[c].used || ctx_note_here(c);
+      if (m_cx[c].used && at_floor(m_cx[c])) fail("ctx eviction onto floor");
+      adv_ctx[c] = m_cx[c].used;
       clear_ctx[c] = 1'b1;
       resolves[0].evicted_ctx = c;
       stat_ctx_evictions++;
@@ -1496,7 +1496,9 @@ module tb_ctx;
     if (ctx_state.vs_epoch[bind_value.vmid_idx] != EPOCH_W'(epoch_before + 1))
       fail("second advance");
 
-    // a note in the cycle of the advance counts as a use
+    // a note in the second cycle of a fence counts only for later fences
+    fence_alone(fence_for(FENCE_CTX_EPOCH, key, 1'b0, '0), blocked);
+    run(1);
     epoch_before = ctx_state.ctx_epoch[bind_value.ctx_idx];
     next_fence = fence_for(FENCE_CTX_EPOCH, key, 1'b0, '0);
     next_fence_valid = 1'b1;
@@ -1504,8 +1506,13 @@ module tb_ctx;
     note_for(bind_value, 1'b0, SIZE_4K);
     step();
     run(1);
+    if (ctx_state.ctx_epoch[bind_value.ctx_idx] != epoch_before) begin
+      fail("note in the fence cycle advanced its own fence");
+    end
+    fence_alone(fence_for(FENCE_CTX_EPOCH, key, 1'b0, '0), blocked);
+    run(1);
     if (ctx_state.ctx_epoch[bind_value.ctx_idx] != EPOCH_W'(epoch_before + 1)) begin
-      fail("note in the advance cycle ignored");
+      fail("note in the fence cycle not kept as a use");
     end
 
     // a stale note sets nothing
