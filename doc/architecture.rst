@@ -191,6 +191,12 @@ Kill and probe (dkt_ctx to the arrays and walkers)
    for Sv39, ``vpn[35:27]`` for Sv48 and a bare VS stage). ``gpa_probe`` does
    the same for G-stage entries by guest-physical page, and marks no slot,
    because the VS epoch advance of its fence kills every slot of the VMID.
+   dkt_ctx drives ``kill`` and ``va_probe`` as KILL_COPIES equal copies, one
+   for each four slices, one for dkt_l2, one for dkt_walk and one for the
+   walk caches, so that no copy has to reach every consumer. Each copy is
+   formed from the second-stage registers in a module of its own
+   (dkt_ctx_kill), which synthesis keeps, and dkt_sdn reads the valid bit of
+   the dkt_l2 copy.
 
 Scrub (dkt_scrub to dkt_l2, dkt_gtlb, dkt_ctx)
    dkt_scrub pulses ``sweep_start`` (dkt_ctx copies every epoch into its

@@ -53,6 +53,14 @@ package dkt_pkg;
   localparam int unsigned SCRUB_LATENCY = 4;
   localparam int unsigned NUM_CUR_REFS = 2 * NUM_CORES;
 
+  // copies of the kill and the address probe, one per group of consumers
+  localparam int unsigned SLICES_PER_KILL = 4;
+  localparam int unsigned L1_KILL_COPIES = (NUM_CORES + SLICES_PER_KILL - 1) / SLICES_PER_KILL;
+  localparam int unsigned KILL_TO_L2 = L1_KILL_COPIES;
+  localparam int unsigned KILL_TO_WALK = L1_KILL_COPIES + 1;
+  localparam int unsigned KILL_TO_CACHES = L1_KILL_COPIES + 2;
+  localparam int unsigned KILL_COPIES = L1_KILL_COPIES + 3;
+
   // shootdown tree
   localparam int unsigned MAX_INSTANCES = 8;
   localparam int unsigned INST_W = $clog2(MAX_INSTANCES);

@@ -119,8 +119,8 @@ module dkt_top
   fence_cmd_t                                                 cmd;
   logic                                                       cmd_status_valid;
   logic                                                       cmd_blocked;
-  ctx_kill_t                                                  kill;
-  va_probe_t                                                  va_probe;
+  ctx_kill_t     [      KILL_COPIES-1:0]                      kill;
+  va_probe_t     [      KILL_COPIES-1:0]                      va_probe;
   gpa_probe_t                                                 gpa_probe;
   logic                                                       l2_probe_ready;
   logic                                                       l2_probe_done;
@@ -171,8 +171,8 @@ module dkt_top
     .fence_o          (fence),
     .fence_done_i     (fence_done),
     .fence_done_id_i  (fence_done_id),
-    .kill_i           (kill),
-    .va_probe_i       (va_probe),
+    .kill_i           (kill[L1_KILL_COPIES-1:0]),
+    .va_probe_i       (va_probe[L1_KILL_COPIES-1:0]),
     .drain_req_i      (drain_req),
     .drain_done_o     (drain_done)
   );
@@ -227,8 +227,8 @@ module dkt_top
     .fill_note_valid_o(l2_fill_note_valid),
     .fill_note_o      (l2_fill_note),
     .ctx_state_i      (ctx_state),
-    .kill_i           (kill),
-    .va_probe_i       (va_probe),
+    .kill_i           (kill[KILL_TO_L2]),
+    .va_probe_i       (va_probe[KILL_TO_L2]),
     .probe_ready_o    (l2_probe_ready),
     .probe_done_o     (l2_probe_done),
     .scrub_valid_i    (l2_scrub_valid),
@@ -270,8 +270,8 @@ module dkt_top
     .ctx_read_idx_o    (ctx_read_idx),
     .ctx_read_key_i    (ctx_read_key),
     .ctx_state_i       (ctx_state),
-    .kill_i            (kill),
-    .va_probe_i        (va_probe),
+    .kill_i            (kill[KILL_TO_WALK]),
+    .va_probe_i        (va_probe[KILL_TO_WALK]),
     .ar_valid_o        (axi_ar_valid_o),
     .ar_ready_i        (axi_ar_ready_i),
     .ar_o              (axi_ar_o),
@@ -317,8 +317,8 @@ module dkt_top
     .fill_ready_o(vswc_fill_ready),
     .fill_i      (vswc_fill),
     .ctx_state_i (ctx_state),
-    .kill_i      (kill),
-    .va_probe_i  (va_probe)
+    .kill_i      (kill[KILL_TO_CACHES]),
+    .va_probe_i  (va_probe[KILL_TO_CACHES])
   );
 
   dkt_gtlb u_gtlb (
@@ -338,7 +338,7 @@ module dkt_top
     .fill_note_valid_o(g_fill_note_valid),
     .fill_note_o      (g_fill_note),
     .ctx_state_i      (ctx_state),
-    .kill_i           (kill),
+    .kill_i           (kill[KILL_TO_CACHES]),
     .gpa_probe_i      (gpa_probe),
     .probe_ready_o    (gtlb_probe_ready),
     .probe_done_o     (gtlb_probe_done),
@@ -389,7 +389,7 @@ module dkt_top
     .cmd_o             (cmd),
     .cmd_status_valid_i(cmd_status_valid),
     .cmd_blocked_i     (cmd_blocked),
-    .va_probe_valid_i  (va_probe.valid),
+    .va_probe_valid_i  (va_probe[KILL_TO_L2].valid),
     .gpa_probe_valid_i (gpa_probe.valid),
     .l2_probe_ready_i  (l2_probe_ready),
     .l2_probe_done_i   (l2_probe_done),

@@ -36,13 +36,13 @@ module dkt_ctx
   input split_note_t   split_i,
 
   // fences
-  input  logic       fence_valid_i,
-  input  fence_cmd_t fence_i,
-  output logic       fence_status_valid_o,
-  output logic       fence_blocked_o,
-  output ctx_kill_t  kill_o,
-  output va_probe_t  va_probe_o,
-  output gpa_probe_t gpa_probe_o,
+  input  logic                         fence_valid_i,
+  input  fence_cmd_t                   fence_i,
+  output logic                         fence_status_valid_o,
+  output logic                         fence_blocked_o,
+  output ctx_kill_t  [KILL_COPIES-1:0] kill_o,
+  output va_probe_t  [KILL_COPIES-1:0] va_probe_o,
+  output gpa_probe_t                   gpa_probe_o,
 
   // scrubber
   output logic scrub_urgent_o,
@@ -108,6 +108,8 @@ module dkt_ctx
   logic ctx_any;
   logic blocked;
   logic apply;
+  logic kill_valid;
+  logic va_probe_valid;
   logic evict_applied;
   logic evict_blocked;
   logic evict_wait;
@@ -473,21 +475,39 @@ module dkt_ctx
   // fence outputs, valid in the second stage only
   assign fence_status_valid_o = op_fence;
   assign fence_blocked_o = op_fence && blocked;
+  assign kill_valid = apply && (vs_any || ctx_any);
+  assign va_probe_valid = apply && op_va;
+
+  // Every consumer group gets its own copy of the kill and the address probe,
+  // each in its own module so that synthesis keeps them apart. A single copy
+  // would drive over 40 loads before placement.
+  for (genvar copy = 0; copy < KILL_COPIES; copy++) begin : g_kill
+    dkt_ctx_kill u_kill (
+      .apply_i     (apply),
+      .any_i       (vs_any || ctx_any),
+      .g_any_i     (g_any),
+      .vs_all_i    (vs_all),
+      .ctx_all_i   (ctx_all),
+      .op_va_i     (op_va),
+      .vmid_match_i(op_vmid_q),
+      .ctx_match_i (op_ctx_q),
+      .vs_split_i  (vs_split_now),
+      .ctx_split_i (ctx_split_now),
+      .page_i      (op_page_q),
+      .all_asid_i  (op_all_asid_q),
+      .kill_o      (kill_o[copy]),
+      .va_probe_o  (va_probe_o[copy])
+    );
+
+    `DKT_ASSERT(KillCopyExact,
+                kill_o[copy].valid == kill_valid && kill_o[copy].g_stage == g_any
+                && kill_o[copy].vmid_mask == vs_cand && kill_o[copy].ctx_mask == ctx_cand)
+    `DKT_ASSERT(ProbeCopyExact,
+                va_probe_o[copy].valid == va_probe_valid
+                && va_probe_o[copy].vmid_mask == op_vmid_q && va_probe_o[copy].ctx_mask == op_ctx_q)
+  end
 
   always_comb begin
-    kill_o = '0;
-    kill_o.valid = apply && (vs_any || ctx_any);
-    kill_o.g_stage = g_any;
-    kill_o.vmid_mask = vs_cand;
-    kill_o.ctx_mask = ctx_cand;
-
-    va_probe_o = '0;
-    va_probe_o.valid = apply && op_va;
-    va_probe_o.vpn = op_page_q;
-    va_probe_o.vmid_mask = op_vmid_q;
-    va_probe_o.ctx_mask = op_ctx_q;
-    va_probe_o.with_global = op_all_asid_q;
-
     gpa_probe_o = '0;
     gpa_probe_o.valid = apply && op_gpa;
     gpa_probe_o.gppn = op_page_q;
@@ -525,8 +545,8 @@ module dkt_ctx
   assign scrub_urgent_o = urgent_q;
 
   `DKT_ASSERT(StatusAtSecondStage, fence_status_valid_o == $past(fence_valid_i))
-  `DKT_ASSERT(ProbeAtSecondStage, !(va_probe_o.valid || gpa_probe_o.valid) || $past(fence_valid_i))
-  `DKT_ASSERT(KillAtSecondStage, !kill_o.valid || op_valid_q)
+  `DKT_ASSERT(ProbeAtSecondStage, !(va_probe_valid || gpa_probe_o.valid) || $past(fence_valid_i))
+  `DKT_ASSERT(KillAtSecondStage, !kill_valid || op_valid_q)
   `DKT_ASSERT(FenceOrEvictNotBoth, !(fence_valid_i && evict.valid))
   `DKT_ASSERT(
       FenceKindLegal,

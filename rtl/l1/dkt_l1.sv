@@ -33,15 +33,15 @@ module dkt_l1
   input walk_bcast_t walk_bcast_i,
 
   // fences
-  output logic       [NUM_CORES-1:0]               fence_valid_o,
-  input  logic       [NUM_CORES-1:0]               fence_ready_i,
-  output fence_req_t [NUM_CORES-1:0]               fence_o,
-  input  logic       [NUM_CORES-1:0]               fence_done_i,
-  input  logic       [NUM_CORES-1:0][REQ_ID_W-1:0] fence_done_id_i,
-  input  ctx_kill_t                                kill_i,
-  input  va_probe_t                                va_probe_i,
-  input  logic                                     drain_req_i,
-  output logic       [NUM_CORES-1:0]               drain_done_o
+  output logic       [     NUM_CORES-1:0]               fence_valid_o,
+  input  logic       [     NUM_CORES-1:0]               fence_ready_i,
+  output fence_req_t [     NUM_CORES-1:0]               fence_o,
+  input  logic       [     NUM_CORES-1:0]               fence_done_i,
+  input  logic       [     NUM_CORES-1:0][REQ_ID_W-1:0] fence_done_id_i,
+  input  ctx_kill_t  [L1_KILL_COPIES-1:0]               kill_i,
+  input  va_probe_t  [L1_KILL_COPIES-1:0]               va_probe_i,
+  input  logic                                          drain_req_i,
+  output logic       [     NUM_CORES-1:0]               drain_done_o
 );
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_slice
@@ -75,8 +75,8 @@ module dkt_l1
       .fence_o          (fence_o[core]),
       .fence_done_i     (fence_done_i[core]),
       .fence_done_id_i  (fence_done_id_i[core]),
-      .kill_i           (kill_i),
-      .va_probe_i       (va_probe_i),
+      .kill_i           (kill_i[core/SLICES_PER_KILL]),
+      .va_probe_i       (va_probe_i[core/SLICES_PER_KILL]),
       .drain_req_i      (drain_req_i),
       .drain_done_o     (drain_done_o[core])
     );

@@ -87,6 +87,8 @@ module tb_ctx;
   fence_cmd_t fence;
   logic fence_status_valid;
   logic fence_blocked;
+  ctx_kill_t [KILL_COPIES-1:0] kill_copies;
+  va_probe_t [KILL_COPIES-1:0] probe_copies;
   ctx_kill_t kill;
   va_probe_t va_probe;
   gpa_probe_t gpa_probe;
@@ -100,6 +102,9 @@ module tb_ctx;
   logic gtlb_scrub_ready;
   logic [GTLB_SET_W-1:0] gtlb_scrub_set;
   logic scrub_urgent;
+
+  assign kill = kill_copies[0];
+  assign va_probe = probe_copies[0];
 
   dkt_ctx u_ctx (
     .clk_i               (clk),
@@ -126,8 +131,8 @@ module tb_ctx;
     .fence_i             (fence),
     .fence_status_valid_o(fence_status_valid),
     .fence_blocked_o     (fence_blocked),
-    .kill_o              (kill),
-    .va_probe_o          (va_probe),
+    .kill_o              (kill_copies),
+    .va_probe_o          (probe_copies),
     .gpa_probe_o         (gpa_probe),
     .scrub_urgent_o      (ctx_urgent),
     .sweep_start_i       (sweep_start),
@@ -1143,6 +1148,11 @@ module tb_ctx;
       if (read_key != expected) fail($sformatf("read key of context %0d differs", c));
     end
     check_handshakes();
+    for (int copy = 1; copy < KILL_COPIES; copy++) begin
+      if (kill_copies[copy] != kill) fail($sformatf("kill copy %0d differs from copy 0", copy));
+      if (probe_copies[copy] != va_probe)
+        fail($sformatf("probe copy %0d differs from copy 0", copy));
+    end
     check_second_stage();
     check_scrub();
     capture_fence();
