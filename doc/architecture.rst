@@ -327,7 +327,10 @@ check of t+2, which keeps the walk commit, the L2 fill register and the note
 compare off the kill path. The fill itself never reaches the array, because
 the L2 fill register drops a fill accepted in the cycle of a kill that names
 its VMID or context, and the G-TLB one that a G-stage kill of its VMID meets.
-The next fence on that register advances it.
+The next fence on that register advances it. A split note of t+2 still counts
+in t+2. The floor check and the valid bit of the kill reduce the candidates
+built from registers, and the one entry that the note can add is selected by
+its index and joined after the reduction.
 
 Miss path
 ---------

@@ -103,6 +103,18 @@ module dkt_ctx
   logic [VMID_ENTRIES-1:0] vs_cand;
   logic [VMID_ENTRIES-1:0] g_cand;
   logic [CTX_ENTRIES-1:0] ctx_cand;
+  logic [VMID_ENTRIES-1:0] vs_base;
+  logic [VMID_ENTRIES-1:0] g_base;
+  logic [CTX_ENTRIES-1:0] ctx_base;
+  logic vs_note_cand;
+  logic g_note_cand;
+  logic ctx_note_cand;
+  logic vs_base_any;
+  logic g_base_any;
+  logic ctx_base_any;
+  logic vs_base_block;
+  logic g_base_block;
+  logic ctx_base_block;
   logic vs_any;
   logic g_any;
   logic ctx_any;
@@ -310,28 +322,70 @@ module dkt_ctx
     end
   end
 
+  // The kill reduces the registered candidates and adds the one entry that a
+  // split note of this cycle can bring, through a mux on the note's index, so
+  // the note does not pass a decode and a full reduction on its way.
+  assign vs_base = op_vmid_q & (vs_all ? '1 : op_va ? vs_split_q : '0);
+  assign g_base = op_vmid_q & (g_all ? '1 : op_gpa ? g_split_q : '0);
+  assign ctx_base = op_ctx_q & (ctx_all ? '1 : op_va ? ctx_split_q : '0);
+
+  assign vs_note_cand = split_valid_i && split_i.vs_split && split_i.global_map && op_va
+                     && op_vmid_q[split_i.vmid_idx];
+  assign g_note_cand = split_valid_i && split_i.g_split && op_gpa && op_vmid_q[split_i.vmid_idx];
+  assign ctx_note_cand = split_valid_i && split_i.vs_split && !split_i.global_map && op_va
+                      && op_ctx_q[split_i.ctx_idx];
+
   dkt_any_match #(
     .WIDTH(VMID_ENTRIES)
   ) u_vs_any (
-    .in_i (vs_cand),
-    .any_o(vs_any)
+    .in_i (vs_base),
+    .any_o(vs_base_any)
   );
 
   dkt_any_match #(
     .WIDTH(VMID_ENTRIES)
   ) u_g_any (
-    .in_i (g_cand),
-    .any_o(g_any)
+    .in_i (g_base),
+    .any_o(g_base_any)
   );
 
   dkt_any_match #(
     .WIDTH(CTX_ENTRIES)
   ) u_ctx_any (
-    .in_i (ctx_cand),
-    .any_o(ctx_any)
+    .in_i (ctx_base),
+    .any_o(ctx_base_any)
   );
 
-  assign blocked = vs_block || g_block || ctx_block;
+  assign vs_any  = vs_base_any || vs_note_cand;
+  assign g_any   = g_base_any || g_note_cand;
+  assign ctx_any = ctx_base_any || ctx_note_cand;
+
+  // floor check, the same as the block outputs of the epoch registers
+  dkt_any_match #(
+    .WIDTH(VMID_ENTRIES)
+  ) u_vs_block (
+    .in_i (vs_base & ~vs_advance_ok),
+    .any_o(vs_base_block)
+  );
+
+  dkt_any_match #(
+    .WIDTH(VMID_ENTRIES)
+  ) u_g_block (
+    .in_i (g_base & ~g_advance_ok),
+    .any_o(g_base_block)
+  );
+
+  dkt_any_match #(
+    .WIDTH(CTX_ENTRIES)
+  ) u_ctx_block (
+    .in_i (ctx_base & ~ctx_advance_ok),
+    .any_o(ctx_base_block)
+  );
+
+  assign blocked = vs_base_block || g_base_block || ctx_base_block
+                || (vs_note_cand && !vs_advance_ok[split_i.vmid_idx])
+                || (g_note_cand && !g_advance_ok[split_i.vmid_idx])
+                || (ctx_note_cand && !ctx_advance_ok[split_i.ctx_idx]);
   assign apply = op_valid_q && !blocked;
   assign evict_applied = apply && !op_fence;
   assign evict_blocked = op_valid_q && !op_fence && blocked;
@@ -483,7 +537,7 @@ module dkt_ctx
   // would drive over 40 loads before placement.
   for (genvar copy = 0; copy < KILL_COPIES; copy++) begin : g_kill
     dkt_ctx_kill u_kill (
-      .apply_i     (apply),
+      .blocked_i   (blocked),
       .any_i       (vs_any || ctx_any),
       .g_any_i     (g_any),
       .vs_all_i    (vs_all),
@@ -547,6 +601,8 @@ module dkt_ctx
   `DKT_ASSERT(StatusAtSecondStage, fence_status_valid_o == $past(fence_valid_i))
   `DKT_ASSERT(ProbeAtSecondStage, !(va_probe_valid || gpa_probe_o.valid) || $past(fence_valid_i))
   `DKT_ASSERT(KillAtSecondStage, !kill_valid || op_valid_q)
+  `DKT_ASSERT(BlockedExact, blocked == (vs_block || g_block || ctx_block))
+  `DKT_ASSERT(AnyExact, {vs_any, g_any, ctx_any} == {vs_cand != '0, g_cand != '0, ctx_cand != '0})
   `DKT_ASSERT(FenceOrEvictNotBoth, !(fence_valid_i && evict.valid))
   `DKT_ASSERT(
       FenceKindLegal,

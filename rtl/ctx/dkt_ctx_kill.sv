@@ -2,7 +2,7 @@ module dkt_ctx_kill
   import dkt_pkg::*;
 (
   // second fence stage
-  input logic                    apply_i,
+  input logic                    blocked_i,
   input logic                    any_i,
   input logic                    g_any_i,
   input logic                    vs_all_i,
@@ -21,13 +21,13 @@ module dkt_ctx_kill
 
   always_comb begin
     kill_o = '0;
-    kill_o.valid = apply_i && any_i;
+    kill_o.valid = !blocked_i && any_i;
     kill_o.g_stage = g_any_i;
     kill_o.vmid_mask = vmid_match_i & (vs_all_i ? '1 : op_va_i ? vs_split_i : '0);
     kill_o.ctx_mask = ctx_match_i & (ctx_all_i ? '1 : op_va_i ? ctx_split_i : '0);
 
     va_probe_o = '0;
-    va_probe_o.valid = apply_i && op_va_i;
+    va_probe_o.valid = !blocked_i && op_va_i;
     va_probe_o.vpn = page_i;
     va_probe_o.vmid_mask = vmid_match_i;
     va_probe_o.ctx_mask = ctx_match_i;
