@@ -49,7 +49,7 @@ not pass, says so in the last column.
      - Tables keyed by raw values, both CAMs searched in parallel in t+1 with
        registered match lines, precomputed next epochs loaded in t+2. A slice
        takes a fence only with the fence unit's grant.
-     - Fix in the RTL. dv/unit/ctx fence_kinds checks status and masks at exactly t+2. dv/tb fence_take_effect and fence_all_cores measure 2 cycles. Synthesis of dkt_ctx alone through syn/config.mk puts the fence second stage (fill note, floor check, kill output) at +96.4 ps, its worst path, with the SDC port delays on the unit's ports. The whole block has not been timed.
+     - Fix in the RTL. dv/unit/ctx fence_kinds checks status and masks at exactly t+2. dv/tb fence_take_effect and fence_all_cores measure 2 cycles. Synthesis of dkt_ctx alone through syn/config.mk (the flow and timing script of make synth with DKT_UNIT=dkt_ctx), with the SDC port delays on the unit's ports, puts the kill outputs at +538.2 ps, on a path from the split note through the floor check, and the unit's worst path (the walker context read) at +412.6 ps. The whole block has not been timed with this change.
    * - 5
      - A broadcast fence from a leaf instance took effect locally only after
        its round trip through the root.
