@@ -145,8 +145,9 @@ Commits (dkt_walk to dkt_l2, dkt_vswc, dkt_gtlb)
    Only a fill that is still offered in the next cycle must keep its payload.
    The L2 fill register stores the fill's bank and 1G flag when it accepts
    the fill, so ``fill_ready`` and the fill note follow flops and the banks'
-   idle bits, not the bank hash. The note goes on to the floor check of
-   dkt_ctx, whose kill output reaches dkt_vswc in the same cycle. The walk
+   idle bits, not the bank hash. The note ends in the used and size-present
+   bits of dkt_ctx and takes no part in the floor check of its cycle, so the
+   kill starts from registers of dkt_ctx. The walk
    caches compare a lookup with every valid entry, including those that the
    kill or probe of that cycle clears, and the kill and probe then only gate
    the hit at the response register. Every match belongs to the lookup's own
@@ -157,7 +158,9 @@ Commits (dkt_walk to dkt_l2, dkt_vswc, dkt_gtlb)
 
 Fill notes (dkt_l2, dkt_gtlb to dkt_ctx)
    A fill accepted by an SRAM array sets the size-present bit and the used
-   bit of the epochs it carries, in the cycle it is accepted.
+   bit of the epochs it carries at the closing edge of the cycle in which it
+   is accepted. The floor check reads the used bits as registered, so a note
+   counts for fences whose second stage comes after it.
 
 Fences (dkt_l1 to dkt_sdn to dkt_ctx)
    A slice offers a fence to dkt_sdn, which grants at most one per cycle
@@ -188,6 +191,12 @@ Kill and probe (dkt_ctx to the arrays and walkers)
    for Sv39, ``vpn[35:27]`` for Sv48 and a bare VS stage). ``gpa_probe`` does
    the same for G-stage entries by guest-physical page, and marks no slot,
    because the VS epoch advance of its fence kills every slot of the VMID.
+   dkt_ctx drives ``kill`` and ``va_probe`` as KILL_COPIES equal copies, one
+   for each four slices, one for dkt_l2, one for dkt_walk and one for the
+   walk caches, so that no copy has to reach every consumer. Each copy is
+   formed from the second-stage registers in a module of its own
+   (dkt_ctx_kill), which synthesis keeps, and dkt_sdn reads the valid bit of
+   the dkt_l2 copy.
 
 Scrub (dkt_scrub to dkt_l2, dkt_gtlb, dkt_ctx)
    dkt_scrub pulses ``sweep_start`` (dkt_ctx copies every epoch into its
@@ -312,9 +321,16 @@ Fence pipeline
      - First lookup compare that sees the fence. SRAM probes start.
 
 A blocked fence is parked in dkt_sdn and retried 16 cycles later, ahead of
-nothing but in rotation with the slices. A fill note that arrives in t+2
-counts toward the used bit of the epoch it carries, so a fill accepted in that
-cycle is killed by the advance.
+nothing but in rotation with the slices. A fill note that arrives in t+2 sets
+its used bit at the closing edge of t+2 and does not take part in the floor
+check of t+2, which keeps the walk commit, the L2 fill register and the note
+compare off the kill path. The fill itself never reaches the array, because
+the L2 fill register drops a fill accepted in the cycle of a kill that names
+its VMID or context, and the G-TLB one that a G-stage kill of its VMID meets.
+The next fence on that register advances it. A split note of t+2 still counts
+in t+2. The floor check and the valid bit of the kill reduce the candidates
+built from registers, and the one entry that the note can add is selected by
+its index and joined after the reduction.
 
 Miss path
 ---------

@@ -87,6 +87,8 @@ module tb_ctx;
   fence_cmd_t fence;
   logic fence_status_valid;
   logic fence_blocked;
+  ctx_kill_t [KILL_COPIES-1:0] kill_copies;
+  va_probe_t [KILL_COPIES-1:0] probe_copies;
   ctx_kill_t kill;
   va_probe_t va_probe;
   gpa_probe_t gpa_probe;
@@ -100,6 +102,9 @@ module tb_ctx;
   logic gtlb_scrub_ready;
   logic [GTLB_SET_W-1:0] gtlb_scrub_set;
   logic scrub_urgent;
+
+  assign kill = kill_copies[0];
+  assign va_probe = probe_copies[0];
 
   dkt_ctx u_ctx (
     .clk_i               (clk),
@@ -126,8 +131,8 @@ module tb_ctx;
     .fence_i             (fence),
     .fence_status_valid_o(fence_status_valid),
     .fence_blocked_o     (fence_blocked),
-    .kill_o              (kill),
-    .va_probe_o          (va_probe),
+    .kill_o              (kill_copies),
+    .va_probe_o          (probe_copies),
     .gpa_probe_o         (gpa_probe),
     .scrub_urgent_o      (ctx_urgent),
     .sweep_start_i       (sweep_start),
@@ -790,17 +795,17 @@ module tb_ctx;
 
     blocked = 1'b0;
     for (int v = 0; v < VMID_ENTRIES; v++) begin
-      if (vs_cand[v] && (m_vs[v].used || vs_note_here(v))) begin
+      if (vs_cand[v] && m_vs[v].used) begin
         adv_vs[v] = 1'b1;
         blocked |= at_floor(m_vs[v]);
       end
-      if (g_cand[v] && (m_g[v].used || g_note_here(v))) begin
+      if (g_cand[v] && m_g[v].used) begin
         adv_g[v] = 1'b1;
         blocked |= at_floor(m_g[v]);
       end
     end
     for (int c = 0; c < CTX_ENTRIES; c++) begin
-      if (ctx_cand[c] && (m_cx[c].used || ctx_note_here(c))) begin
+      if (ctx_cand[c] && m_cx[c].used) begin
         adv_ctx[c] = 1'b1;
         blocked |= at_floor(m_cx[c]);
       end
@@ -882,10 +887,10 @@ module tb_ctx;
       if (find_vmid(vm_of(head.key)) >= 0) fail("vmid evicted for a key that is present");
       if (head.evicted_vmid >= 0) fail("second vmid eviction for one resolve");
       if (pinned_vmid(v)) fail($sformatf("pinned vmid %0d evicted", v));
-      if ((m_vs[v].used || vs_note_here(v)) && at_floor(m_vs[v])) fail("vmid eviction onto floor");
-      if ((m_g[v].used || g_note_here(v)) && at_floor(m_g[v])) fail("vmid eviction onto floor");
-      adv_vs[v] = m_vs[v].used || vs_note_here(v);
-      adv_g[v] = m_g[v].used || g_note_here(v);
+      if (m_vs[v].used && at_floor(m_vs[v])) fail("vmid eviction onto floor");
+      if (m_g[v].used && at_floor(m_g[v])) fail("vmid eviction onto floor");
+      adv_vs[v] = m_vs[v].used;
+      adv_g[v] = m_g[v].used;
       clear_vmid[v] = 1'b1;
       resolves[0].evicted_vmid = v;
       stat_vmid_evictions++;
@@ -899,8 +904,8 @@ module tb_ctx;
       if (m_ctx_valid != '1) fail("context evicted while a free entry exists");
       if (head.evicted_ctx >= 0) fail("second context eviction for one resolve");
       if (pinned_ctx(c)) fail($sformatf("pinned context %0d evicted", c));
-      if ((m_cx[c].used || ctx_note_here(c)) && at_floor(m_cx[c])) fail("ctx eviction onto floor");
-      adv_ctx[c] = m_cx[c].used || ctx_note_here(c);
+      if (m_cx[c].used && at_floor(m_cx[c])) fail("ctx eviction onto floor");
+      adv_ctx[c] = m_cx[c].used;
       clear_ctx[c] = 1'b1;
       resolves[0].evicted_ctx = c;
       stat_ctx_evictions++;
@@ -1143,6 +1148,11 @@ module tb_ctx;
       if (read_key != expected) fail($sformatf("read key of context %0d differs", c));
     end
     check_handshakes();
+    for (int copy = 1; copy < KILL_COPIES; copy++) begin
+      if (kill_copies[copy] != kill) fail($sformatf("kill copy %0d differs from copy 0", copy));
+      if (probe_copies[copy] != va_probe)
+        fail($sformatf("probe copy %0d differs from copy 0", copy));
+    end
     check_second_stage();
     check_scrub();
     capture_fence();
@@ -1496,7 +1506,9 @@ module tb_ctx;
     if (ctx_state.vs_epoch[bind_value.vmid_idx] != EPOCH_W'(epoch_before + 1))
       fail("second advance");
 
-    // a note in the cycle of the advance counts as a use
+    // a note in the second cycle of a fence counts only for later fences
+    fence_alone(fence_for(FENCE_CTX_EPOCH, key, 1'b0, '0), blocked);
+    run(1);
     epoch_before = ctx_state.ctx_epoch[bind_value.ctx_idx];
     next_fence = fence_for(FENCE_CTX_EPOCH, key, 1'b0, '0);
     next_fence_valid = 1'b1;
@@ -1504,8 +1516,13 @@ module tb_ctx;
     note_for(bind_value, 1'b0, SIZE_4K);
     step();
     run(1);
+    if (ctx_state.ctx_epoch[bind_value.ctx_idx] != epoch_before) begin
+      fail("note in the fence cycle advanced its own fence");
+    end
+    fence_alone(fence_for(FENCE_CTX_EPOCH, key, 1'b0, '0), blocked);
+    run(1);
     if (ctx_state.ctx_epoch[bind_value.ctx_idx] != EPOCH_W'(epoch_before + 1)) begin
-      fail("note in the advance cycle ignored");
+      fail("note in the fence cycle not kept as a use");
     end
 
     // a stale note sets nothing
