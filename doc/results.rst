@@ -14,11 +14,9 @@ Synthesis
 submodule alone, and times the netlist at 2.6 ns and the slow corner before
 placement. Only data pins are timed, because the reset still fans out
 unbuffered. ``scripts/synth_report`` prints the figures from the flow's
-reports. The last run took 73 minutes of synthesis with a peak of 3.4 GB.
-Its RTL is the landed RTL with the L2 set-address rework, but without three
-later changes: the way RAMs' own write-enable gates, the walk caches' late
-kill and probe moved from the compare to the response register, and the G
-walk cache's hit held in one signal (the same logic).
+reports. The last run took 122 minutes of synthesis on a shared machine,
+with a peak of 3.4 GB. Its RTL is the commit before the kill copies of
+dkt_ctx, the split of dkt_gtlb and dkt_walk, and the review changes.
 
 Worst slack is given by the unit of the endpoint, among the 20,000 worst
 endpoints of the block.
@@ -32,63 +30,72 @@ endpoints of the block.
      - Macros
      - Worst setup slack
    * - dkt_l1
-     - 683,936
-     - 87,827
+     - 685,151
+     - 87,947
      - 0
-     - +166.0 ps
+     - +154.8 ps
    * - dkt_l2
-     - 460,511
-     - 73,823
+     - 459,331
+     - 73,793
      - 64
-     - above +207.2 ps
+     - above +206.7 ps
    * - dkt_ctx
-     - 232,957
-     - 29,152
+     - 233,773
+     - 29,162
      - 0
-     - above +207.2 ps
+     - above +206.7 ps
    * - dkt_walk
-     - 135,701
-     - 18,457
+     - 139,069
+     - 18,712
      - 0
-     - above +207.2 ps
+     - above +206.7 ps
    * - dkt_vswc
-     - 116,622
-     - 14,047
+     - 115,848
+     - 13,582
      - 0
-     - +11.5 ps
+     - above +206.7 ps
    * - dkt_gtlb
-     - 60,725
-     - 10,218
+     - 61,671
+     - 10,239
      - 8
-     - +143.4 ps
+     - above +206.7 ps
    * - dkt_sdn
-     - 31,721
-     - 4,246
+     - 31,519
+     - 4,235
      - 0
-     - above +207.2 ps
+     - above +206.7 ps
    * - dkt_wsched
-     - 30,988
-     - 3,861
+     - 31,317
+     - 3,866
      - 0
-     - above +207.2 ps
+     - above +206.7 ps
    * - dkt_sdn_relookup
-     - 1,813
-     - 261
+     - 1,809
+     - 262
      - 0
-     - above +207.2 ps
+     - above +206.7 ps
    * - dkt_scrub
      - 315
      - 41
      - 0
-     - above +207.2 ps
+     - above +206.7 ps
 
 The worst path of that run starts at the walk commit unit, crosses the L2
-fill register and the floor check of dkt_ctx, whose kill drives 43 loads at
-1,461 ps, and ends in the compare of dkt_vswc at its response register. The
-walk caches now gate only the hit at the response register with the kill
-and probe of the lookup cycle. This gives the same answer, because every
-match belongs to the lookup's own context and the probe masks are nested by
-level.
+fill accept and the fill note into the floor check of dkt_ctx, whose kill
+valid was then one gate with 82 loads (202 ps), and ends at the used bits of
+the L1 arrays. The run before it, on the RTL before the walk caches moved
+their late kill and probe to the response register, had +11.5 ps on a path
+through the same kill into the compare of dkt_vswc.
+
+Since that run the floor check of dkt_ctx reads the used bits as registered,
+so no fill note reaches the kill. A fill accepted in the cycle of a kill that
+names its context is dropped at the L2 fill register or the G-TLB port, and
+the note still sets the used bit for the next fence. A split note of the same
+cycle joins the kill after the reduction through a mux on its index. dkt_ctx
+drives the kill and the VA probe as five copies, one for each four slices and
+one each for dkt_l2, dkt_walk and the walk caches, each in a kept module
+(``dkt_ctx_kill``). A unit run of dkt_l1_slice puts two leaf loads of the kill
+valid on each slice, so a slice copy drives about eight.
 
 Unit runs of the reworked units use the same flow, SDC and timing script
 with ``DESIGN_NAME`` set to the unit. Every port of a unit run carries the
@@ -118,6 +125,10 @@ late.
      - 60,534
      - +416.0 ps
      - ``req_i`` to ``scrub_ready_o``
+   * - dkt_ctx
+     - 240,062
+     - +412.6 ps
+     - ``read_ctx_idx_i`` through the key read to ``read_key_o``
 
 .. list-table::
    :header-rows: 1
@@ -137,6 +148,12 @@ late.
    * - dkt_gtlb, ``gpa_probe_i.valid`` to the response register
      - 894 ps
      - 346 ps
+   * - dkt_ctx, ``l2_fill_note_i`` to the kill valid
+     - 1,654 ps (+116.4 ps)
+     - no such path
+   * - dkt_ctx, worst input to ``kill_o``
+     - 1,654 ps
+     - 1,232 ps from ``split_i`` (+538.2 ps)
 
 Reduced sizes
 -------------

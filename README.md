@@ -170,16 +170,16 @@ Measured by `make coverage` (121 runs of the unit testbenches, every
 | Cover properties and test plan cover points | every one hit | every one hit |
 
 Measured by `make synth` at full size, 2.6 ns and the slow corner, before
-placement, printed by `scripts/synth_report`. The run predates three later
-RTL changes, and the figures by unit and the unit runs of the changed units
-are in `doc/results.rst`.
+placement, printed by `scripts/synth_report`. The run predates the kill
+copies of dkt_ctx and the review changes, and the figures by unit and the
+unit runs of the changed units are in `doc/results.rst`.
 
 | Figure | Measured |
 |---|---|
-| Cells of dkt_top, macros included | 1,755,289 |
-| Area of dkt_top, macros included | 241,932 um2 |
+| Cells of dkt_top, macros included | 1,759,803 |
+| Area of dkt_top, macros included | 241,839 um2 |
 | RAM macros (fakeram7_128x64) | 72 (64 in the L2 banks, 8 in the G-TLB) |
-| Worst setup slack | +11.5 ps (no failing endpoint) |
+| Worst setup slack | +154.8 ps (no failing endpoint) |
 
 Measured by `make gate` at the reduced sizes, its steps run one at a time.
 
@@ -213,7 +213,7 @@ fails on any error that its pattern does not match.
 | Issue | Reason |
 |---|---|
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
-| Whole-block timing of the landed RTL | The last `make synth` (+11.5 ps) predates the walk-cache and way-RAM changes, which were timed in unit runs only. The kill from the floor check of dkt_ctx still drives 43 loads unbuffered before placement, and its 64 loads are not duplicated. |
+| Whole-block timing of the landed RTL | The last `make synth` (+154.8 ps) predates the kill copies of dkt_ctx, which were timed in a unit run of dkt_ctx only (+412.6 ps, the kill at +538.2 ps). The load of each kill copy in the whole-block netlist has not been measured. |
 | Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The layout of `make pnr` covers the reduced sizes only, unit by unit. |
 | Layout of the whole block | The reduced block is 317,002 cells, so it is laid out unit by unit, and the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Of the 14 units only dkt_walk and dkt_l2_front have been laid out to the end, and dkt_walk misses hold at the fast corner (-5.2 ps on 42 endpoints). |
 | Gate-level smoke | The Verilator build of `dv/tb` on the 317,002-cell netlist with the ASAP7 cell models ran for over an hour on a shared machine without finishing, so `make gate` has not yet given the netlist smoke figure. Its other steps pass. |
