@@ -352,6 +352,23 @@ changed.
        from t-3 to t+8. Each fence must take effect by t+2, a lookup before
        it must see the old leaf, and the VMID epochs must step more than
        twice as often as the fences alone can make them.
+   * - floor_park
+     - Cores 0 to 2 keep one 4K bank busy with L2 hits of one VM (128 pages
+       that share VA bits 16 and 12), which starves the scrubber until it
+       turns urgent. Cores 3 and 4 each keep one walk of a second VM in
+       flight (VS Sv39 2M leaves over a bare G stage, so two reads per
+       walk), and core 7 sends hfence.vvma x0 with that VM's ASID every 36
+       cycles, one at a time, so the walks that a fence restarts fill under
+       the new context epoch before the next fence. Cores 5 and 6 measure
+       context fences of a third VM (hfence.vvma x0 with its ASID and
+       hfence.gvma x0 with its VMID, in turn) after a leaf change, as
+       fence_burst does. A monitor on the context-table ports counts context
+       epoch steps and blocked fence statuses. The test stops once two
+       fences of the second VM have been parked and answered, or after 4,000
+       fences. It fails when no fence was parked, when a fence of the third
+       VM takes effect later than t+2, or when none of them is handshaken
+       and answered while a fence is parked. Memory answers in 1 or 2
+       cycles.
 
 Array writes
 ------------
@@ -912,10 +929,13 @@ response against the model and every array write against the fences.
      - Applies in the root's order on every link, acks in order, every
        fence answered.
    * - A fence that meets an epoch floor
-     - dv/unit/ctx floor_block, epoch_wrap
+     - dv/unit/ctx floor_block, epoch_wrap, floor_park
      - The unit test parks and retries a fence and lets others go on.
-       epoch_wrap counts fences parked at the top level but does not
-       require one, and no tree test meets a floor.
+       floor_park requires a parked fence at the top level, other fences
+       taking effect by t+2 while it waits, and its answer once the floor
+       moves. It fails because no fence is parked (see below). epoch_wrap
+       counts parked fences but does not require one, and no tree test
+       meets a floor.
    * - A fence and a response held back by a core
      - bcast_covered_response
      - The fence is not answered while the covered response waits.
@@ -980,10 +1000,20 @@ The seven tests written for this table (the six ``meet_`` tests of
 
 Two meetings are not shown in full at the ports. No test makes a fence
 meet an epoch floor at the top level, so that row rests on the unit test
-of dkt_ctx. meet_context_evict shows that context fences keep their bound
-while the tables overflow, but an eviction in the cycle after a fence
-handshake cannot be seen at the ports, and the test does not show that
-one happened.
+of dkt_ctx. floor_park is written to do so and fails on seeds 1 to 3,
+listed in ``dv/known_issues.txt``. On each seed the second VM's context
+epoch stepped 3,922 to 3,940 times in 4,000 fences over about 192,000
+cycles (one step every 49 cycles) and wrapped 15 times, and no fence status
+was blocked. The 1,128 or 1,129 fences of the third VM each took effect by
+t+2 and were answered within 7 cycles. Each step needs a fill under the
+current epoch, so the epoch moves at most once per walk. An urgent sweep
+ends within 128 x 12 + SCRUB_LATENCY + 1 cycles of its start, and the
+scrubber stays urgent from a half-used window on, so a park needs about 127
+steps within two urgent sweeps, one step every 24 cycles or less.
+
+meet_context_evict shows that context fences keep their bound while the
+tables overflow, but an eviction in the cycle after a fence handshake cannot
+be seen at the ports, and the test does not show that one happened.
 
 Unit testbenches
 ----------------

@@ -176,6 +176,7 @@ package tb_pkg;
   `include "tb_fence_inner_tests.svh"
   `include "tb_storm_tests.svh"
   `include "tb_meet_tests.svh"
+  `include "tb_floor_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -341,6 +342,10 @@ package tb_pkg;
       end
       "meet_context_evict": begin
         tb_meet_context_evict_test test = new(env);
+        return test;
+      end
+      "floor_park": begin
+        tb_floor_park_test test = new(env);
         return test;
       end
       default: return null;

@@ -220,6 +220,8 @@ class tb_probe;
   static longint g_steps[VMID_ENTRIES];
   static longint vs_wraps[VMID_ENTRIES];
   static longint g_wraps[VMID_ENTRIES];
+  static longint context_steps[CTX_ENTRIES];
+  static longint context_wraps[CTX_ENTRIES];
   static longint odd_steps = 0;
 
   static function void l2_lookup(int core, logic force_walk);
@@ -242,6 +244,12 @@ class tb_probe;
       vs_steps[vmid_idx]++;
       if (to < from) vs_wraps[vmid_idx]++;
     end
+  endfunction
+
+  static function void context_step(int ctx_idx, logic [EPOCH_W-1:0] from, logic [EPOCH_W-1:0] to);
+    if (to != EPOCH_W'(from + 1)) odd_steps++;
+    context_steps[ctx_idx]++;
+    if (to < from) context_wraps[ctx_idx]++;
   endfunction
 
   static function longint total_lookups();
