@@ -7,6 +7,7 @@ dv/gate/gate.vlt
 dv/model/dkt_model.c
 dv/model/dkt_model_dpi.c
 dv/model/test_model.c
+dv/tb/tb_arrays.c
 -CFLAGS -DDKT_MODEL_NO_MAIN
 dv/tb/tb_dut_if.sv
 dv/tb/tb_pkg.sv

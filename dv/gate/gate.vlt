@@ -4,3 +4,12 @@
 lint_off -file "*/results/*"
 lint_off -file "*/verilog/stdcell/*"
 lint_off -rule SPECIFYIGN -file "*/verilog/stdcell/*"
+
+// The split netlist and the wrappers of its blocks are generated as well.
+lint_off -file "*/netlist/parts/*"
+lint_off -file "*/netlist/blocks/*"
+
+// Each block wrapper updates every output from every input in one call, so paths between the
+// blocks look like combinational loops.
+lint_off -rule UNOPTFLAT -file "*/netlist/*"
+lint_off -rule UNOPTFLAT -file "*/verilog/stdcell/*"
