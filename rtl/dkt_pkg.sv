@@ -93,23 +93,23 @@ package dkt_pkg;
   localparam logic [3:0] MODE_SV48 = 4'd9;
 
   typedef enum logic [1:0] {
-    OP_TRANSLATE = 2'd0,
-    OP_SFENCE_VMA = 2'd1,
+    OP_TRANSLATE   = 2'd0,
+    OP_SFENCE_VMA  = 2'd1,
     OP_HFENCE_VVMA = 2'd2,
     OP_HFENCE_GVMA = 2'd3
   } req_op_e;
 
   typedef enum logic [1:0] {
-    ACC_LOAD = 2'd0,
+    ACC_LOAD  = 2'd0,
     ACC_STORE = 2'd1,
-    ACC_EXEC = 2'd2
+    ACC_EXEC  = 2'd2
   } access_e;
 
   typedef enum logic [2:0] {
-    SIZE_4K = 3'd0,
-    SIZE_64K = 3'd1,
-    SIZE_2M = 3'd2,
-    SIZE_1G = 3'd3,
+    SIZE_4K   = 3'd0,
+    SIZE_64K  = 3'd1,
+    SIZE_2M   = 3'd2,
+    SIZE_1G   = 3'd3,
     SIZE_512G = 3'd4
   } page_size_e;
 
@@ -215,7 +215,7 @@ package dkt_pkg;
 
   typedef struct packed {
     logic [VMID_IDX_W-1:0] vmid_idx;
-    logic [CTX_IDX_W-1:0] ctx_idx;
+    logic [CTX_IDX_W-1:0]  ctx_idx;
   } ctx_bind_t;
 
   typedef struct packed {
@@ -409,11 +409,11 @@ package dkt_pkg;
 
   // decoded fence presented to the context tables
   typedef enum logic [2:0] {
-    FENCE_VS_EPOCH = 3'd0,
+    FENCE_VS_EPOCH   = 3'd0,
     FENCE_VS_G_EPOCH = 3'd1,
-    FENCE_CTX_EPOCH = 3'd2,
-    FENCE_VA_PROBE = 3'd3,
-    FENCE_GPA_PROBE = 3'd4
+    FENCE_CTX_EPOCH  = 3'd2,
+    FENCE_VA_PROBE   = 3'd3,
+    FENCE_GPA_PROBE  = 3'd4
   } fence_kind_e;
 
   typedef struct packed {
@@ -516,11 +516,11 @@ package dkt_pkg;
   // page number mask for a size, applied to a 4k page number
   function automatic logic [VPN_W-1:0] size_mask(page_size_e size);
     unique case (size)
-      SIZE_4K: return '1;
+      SIZE_4K:  return '1;
       SIZE_64K: return {{(VPN_W - 4) {1'b1}}, 4'h0};
-      SIZE_2M: return {{(VPN_W - 9) {1'b1}}, 9'h0};
-      SIZE_1G: return {{(VPN_W - 18) {1'b1}}, 18'h0};
-      default: return {{(VPN_W - 27) {1'b1}}, 27'h0};
+      SIZE_2M:  return {{(VPN_W - 9) {1'b1}}, 9'h0};
+      SIZE_1G:  return {{(VPN_W - 18) {1'b1}}, 18'h0};
+      default:  return {{(VPN_W - 27) {1'b1}}, 27'h0};
     endcase
   endfunction
 

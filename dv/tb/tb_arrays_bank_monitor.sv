@@ -44,27 +44,32 @@ module tb_arrays_bank_monitor
   always @(posedge clk) begin
     if (rst_n && fill_valid && !fill.doomed)
       tb_arrays_l2_write(unit, cycle, longint'($time), int'(HUGE), longint'(fill.fill.vpn),
-                         int'(fill.fill.vmid_idx), int'(fill.fill.ctx_idx), int'(fill.fill.epoch.vs_epoch),
-                         int'(fill.fill.epoch.ctx_epoch), int'(fill.fill.data.size),
-                         int'(fill.fill.data.vs_size), int'(fill.fill.data.global_map), int'(live));
+                         int'(fill.fill.vmid_idx), int'(fill.fill.ctx_idx),
+                         int'(fill.fill.epoch.vs_epoch), int'(fill.fill.epoch.ctx_epoch),
+                         int'(fill.fill.data.size), int'(fill.fill.data.vs_size),
+                         int'(fill.fill.data.global_map), int'(live));
     cycle <= cycle + 1;
   end
 endmodule
 
-bind dkt_l2_bank tb_arrays_bank_monitor #(.HUGE(1'b0)) u_tb_arrays_bank (
-  .clk      (clk_i),
-  .rst_n    (rst_ni),
+bind dkt_l2_bank tb_arrays_bank_monitor #(
+  .HUGE(1'b0)
+) u_tb_arrays_bank (
+  .clk       (clk_i),
+  .rst_n     (rst_ni),
   .fill_valid(fill_valid_i),
-  .fill     (fill_i),
-  .vs_epoch (vs_epoch_i),
-  .ctx_epoch(ctx_epoch_i)
+  .fill      (fill_i),
+  .vs_epoch  (vs_epoch_i),
+  .ctx_epoch (ctx_epoch_i)
 );
 
-bind dkt_l2_huge tb_arrays_bank_monitor #(.HUGE(1'b1)) u_tb_arrays_huge (
-  .clk      (clk_i),
-  .rst_n    (rst_ni),
+bind dkt_l2_huge tb_arrays_bank_monitor #(
+  .HUGE(1'b1)
+) u_tb_arrays_huge (
+  .clk       (clk_i),
+  .rst_n     (rst_ni),
   .fill_valid(fill_valid_i),
-  .fill     (fill_i),
-  .vs_epoch (vs_epoch_i),
-  .ctx_epoch(ctx_epoch_i)
+  .fill      (fill_i),
+  .vs_epoch  (vs_epoch_i),
+  .ctx_epoch (ctx_epoch_i)
 );

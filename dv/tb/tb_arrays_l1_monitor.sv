@@ -3,13 +3,13 @@ module tb_arrays_l1_monitor
   import dkt_pkg::*;
   import dkt_l1_pkg::*;
 (
-  input logic                      clk,
-  input logic                      rst_n,
-  input logic                      fill_valid,
-  input logic                      fill_virt,
-  input logic      [   VPN_W-1:0] fill_vpn,
-  input tlb_data_t                 fill_data,
-  input ctx_bind_t [NUM_CUR-1:0]   cur_bind
+  input logic                    clk,
+  input logic                    rst_n,
+  input logic                    fill_valid,
+  input logic                    fill_virt,
+  input logic      [  VPN_W-1:0] fill_vpn,
+  input tlb_data_t               fill_data,
+  input ctx_bind_t [NUM_CUR-1:0] cur_bind
 );
   import "DPI-C" function int tb_arrays_unit(input string path);
   import "DPI-C" function void tb_arrays_l1_fill(
@@ -33,8 +33,9 @@ module tb_arrays_l1_monitor
 
   always @(posedge clk) begin
     if (rst_n && fill_valid)
-      tb_arrays_l1_fill(unit, cycle, longint'($time), int'(cur_bind[fill_virt].ctx_idx), longint'(fill_vpn),
-                        int'(fill_data.size), int'(fill_data.vs_size), int'(fill_data.global_map));
+      tb_arrays_l1_fill(unit, cycle, longint'($time), int'(cur_bind[fill_virt].ctx_idx),
+                        longint'(fill_vpn), int'(fill_data.size), int'(fill_data.vs_size),
+                        int'(fill_data.global_map));
     cycle <= cycle + 1;
   end
 endmodule

@@ -121,7 +121,7 @@ class tb_bank_storm_test extends tb_fence_random_test;
     target_t t;
     core_req_t req;
     if (rng.below(3000) == 0) home[core] = rng.below(spaces.size());
-    space = spaces[rng.percent(80) ? home[core] : rng.below(spaces.size())].space;
+    space = spaces[rng.percent(80)?home[core] : rng.below(spaces.size())].space;
     t = pick_in(space);
     if (recent.size() < RECENT) recent.push_back(t);
     else recent[rng.below(RECENT)] = t;
@@ -140,8 +140,13 @@ class tb_bank_storm_test extends tb_fence_random_test;
 
   // address fences mostly name a page that a core has just asked for
   function core_req_t storm_fence();
-    target_t t = recent.size() > 0 && rng.percent(70) ? recent[rng.below(recent.size())] :
-        targets[rng.below(targets.size())];
+    target_t t = recent.size() > 0 && rng.percent(
+        70
+    ) ? recent[rng.below(
+        recent.size()
+    )] : targets[rng.below(
+        targets.size()
+    )];
     space_info_t info = spaces[space_index[t.space]];
     core_req_t req = request(t.space, t.va, ACC_LOAD);
     longint unsigned gpa = info.vs_mode == 0 ? t.va : final_gpa(t.space, t.va);
@@ -150,15 +155,30 @@ class tb_bank_storm_test extends tb_fence_random_test;
     if (!info.virt) op = pick < 85 ? OP_SFENCE_VMA : OP_HFENCE_GVMA;
     else op = pick < 35 ? OP_HFENCE_GVMA : (pick < 70 ? OP_HFENCE_VVMA : OP_SFENCE_VMA);
     if (gpa == NO_ADDRESS) gpa = t.va;
-    req = as_fence(req, op, rng.percent(40), rng.percent(40),
-                   op == OP_HFENCE_GVMA ? gpa >> 2 : t.va | longint'(rng.below(4096)));
+    req = as_fence(
+        req,
+        op,
+        rng.percent(
+            40
+        ),
+        rng.percent(
+            40
+        ),
+        op == OP_HFENCE_GVMA ? gpa >> 2 : t.va | longint'(rng.below(
+            4096))
+    );
     count_form(req);
     return req;
   endfunction
 
   function void count_form(core_req_t req);
-    string form = $sformatf("%s v=%0d rs1 %s rs2 %s", req.op.name(), req.virt,
-                            req.rs1_x0 ? "x0" : "addr", req.rs2_x0 ? "x0" : "id");
+    string form = $sformatf(
+        "%s v=%0d rs1 %s rs2 %s",
+        req.op.name(),
+        req.virt,
+        req.rs1_x0 ? "x0" : "addr",
+        req.rs2_x0 ? "x0" : "id"
+    );
     if (req.broadcast) form = {form, " broadcast"};
     if (!form_count.exists(form)) form_count[form] = 0;
     form_count[form]++;
@@ -178,8 +198,19 @@ class tb_bank_storm_test extends tb_fence_random_test;
       if (!change_leaf(leaf_addr(info.g, gpa), fence_req)) return 0;
     end else begin
       if (info.vs_mode == 0) return 0;
-      fence_req = as_fence(req, !info.virt || rng.percent(50) ? OP_SFENCE_VMA : OP_HFENCE_VVMA,
-                           rng.percent(40), rng.percent(40), t.va);
+      fence_req = as_fence(
+          req,
+          !info.virt || rng.percent(
+              50
+          ) ? OP_SFENCE_VMA : OP_HFENCE_VVMA,
+          rng.percent(
+              40
+          ),
+          rng.percent(
+              40
+          ),
+          t.va
+      );
       if (!change_leaf(leaf_addr(t.space, t.va), fence_req)) return 0;
     end
     count_form(fence_req);
@@ -222,7 +253,7 @@ class tb_bank_storm_test extends tb_fence_random_test;
       env.cores[c].ready_percent = rng.percent(30) ? rng.range(5, 30) : rng.range(50, 100);
     end
     env.axi.ar_ready_percent = rng.range(30, 100);
-    env.axi.r_valid_percent = rng.range(30, 100);
+    env.axi.r_valid_percent  = rng.range(30, 100);
     if (burst) bursts++;
   endfunction
 
@@ -235,14 +266,17 @@ class tb_bank_storm_test extends tb_fence_random_test;
   task reset_in_traffic(int round);
     tb_item first[NUM_CORES];
     int taken = 0;
-    repeat (rng.range(0, 300)) begin
+    repeat (rng.range(
+        0, 300
+    )) begin
       feed_storm(2);
       @(posedge env.vif.clk);
     end
     env.assert_reset(rng.range(2, 7));
     reset_cycles.push_back(env.cycle);
-    tb_log::info($sformatf("reset %0d in cycle %0d, %0d reads outstanding", round, env.cycle,
-                           env.axi.outstanding));
+    tb_log::info(
+        $sformatf(
+        "reset %0d in cycle %0d, %0d reads outstanding", round, env.cycle, env.axi.outstanding));
     env.set_rates(100, 100);
     repeat (rng.range(0, 4)) @(posedge env.vif.clk);
     feed_storm(1);
@@ -268,12 +302,13 @@ class tb_bank_storm_test extends tb_fence_random_test;
     end
 
     foreach (first[c])
-    if (first[c] != null) begin
-      wait_answered(first[c]);
-      if (!first[c].answered)
-        tb_log::error($sformatf(
-                      "core %0d: request offered in the first cycle after reset not answered", c));
-    end
+      if (first[c] != null) begin
+        wait_answered(first[c]);
+        if (!first[c].answered)
+          tb_log::error($sformatf(
+                        "core %0d: request offered in the first cycle after reset not answered", c
+                        ));
+      end
   endtask
 
   task wait_answered(tb_item item);
@@ -314,8 +349,12 @@ class tb_bank_storm_test extends tb_fence_random_test;
         lost++;
         continue;
       end
-      tb_log::error($sformatf("%s on core %0d accepted in cycle %0d never answered", item.name,
-                              item.core, item.accept_cycle));
+      tb_log::error($sformatf(
+                    "%s on core %0d accepted in cycle %0d never answered",
+                    item.name,
+                    item.core,
+                    item.accept_cycle
+                    ));
     end
     if (dkt_dpi_uncovered() != 0)
       tb_log::error(
@@ -338,8 +377,11 @@ class tb_bank_storm_test extends tb_fence_random_test;
                  resent_fences
                  ));
     foreach (form_count[form]) tb_log::info($sformatf("  %0d x %s", form_count[form], form));
-    tb_log::info($sformatf("%0d L2 lookups, %0d cycles with a response held back",
-                           tb_probe::total_lookups() - lookups_before, env.stall_cycles));
+    tb_log::info($sformatf(
+                 "%0d L2 lookups, %0d cycles with a response held back",
+                 tb_probe::total_lookups() - lookups_before,
+                 env.stall_cycles
+                 ));
     if (storm_fences == 0 || changes == 0 || env.axi.reads == 0)
       tb_log::error("test setup: no fence, change or walk in the storm");
   endtask
@@ -397,16 +439,23 @@ class tb_global_bare_test extends tb_case_list;
       same_core = send(core, request(bare, pages[p], ACC_LOAD),
                        $sformatf("page %0d bare on the filling core", p));
       drain("bare lookup");
-      other_core = send(other, request(bare, pages[p] + 64'h8, ACC_LOAD),
-                        $sformatf("page %0d bare on another core", p));
+      other_core = send(
+          other,
+          request(
+              bare, pages[p] + 64'h8, ACC_LOAD
+          ),
+          $sformatf(
+              "page %0d bare on another core", p)
+      );
       drain("bare lookup");
       if (first.resp.status == RESP_OK && same_core.resp.status == RESP_OK &&
           other_core.resp.status == RESP_OK)
         translated++;
     end
-    tb_log::info($sformatf("%0d of %0d pages translated in both contexts", translated,
-                           pages.size()));
+    tb_log::info($sformatf("%0d of %0d pages translated in both contexts", translated, pages.size()
+                 ));
     if (translated < pages.size() / 2)
-      tb_log::error($sformatf("test setup: only %0d pages translated in both contexts", translated));
+      tb_log::error($sformatf("test setup: only %0d pages translated in both contexts", translated
+                    ));
   endtask
 endclass

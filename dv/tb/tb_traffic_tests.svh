@@ -223,7 +223,8 @@ class tb_random_test extends tb_test;
 
   // an address of another space of the group that falls in a global leaf may get that leaf
   function bit in_foreign_global(int space, longint unsigned va);
-    foreach (globals[i]) if (same_group(space, globals[i].space) && in_range(va, globals[i])) return 1;
+    foreach (globals[i])
+    if (same_group(space, globals[i].space) && in_range(va, globals[i])) return 1;
     return 0;
   endfunction
 
@@ -234,15 +235,21 @@ class tb_random_test extends tb_test;
     foreach (globals[i]) begin
       bit shared = 0;
       foreach (maps[m])
-      if (same_group(globals[i].space, maps[m].space) &&
-          (in_range(maps[m].va, globals[i]) || in_range(globals[i].va, maps[m])))
+      if (same_group(
+              globals[i].space, maps[m].space
+          ) && (in_range(
+              maps[m].va, globals[i]
+          ) || in_range(
+              globals[i].va, maps[m]
+          )))
         shared = 1;
       if (shared) clear_global(globals[i]);
       else kept.push_back(globals[i]);
     end
     globals_cleared = globals.size() - kept.size();
-    tb_log::info($sformatf("%0d global leaves, %0d of them made non-global", globals.size(),
-                           globals_cleared));
+    tb_log::info($sformatf(
+                 "%0d global leaves, %0d of them made non-global", globals.size(), globals_cleared
+                 ));
     globals = kept;
   endfunction
 
@@ -293,7 +300,7 @@ class tb_random_test extends tb_test;
 
     foreach (made[s]) begin
       space_info_t info = made[s];
-      core_req_t context_req = request(info.space, 0, ACC_LOAD);
+      core_req_t   context_req = request(info.space, 0, ACC_LOAD);
       spaces.push_back(info);
       group_of[info.space] = info.virt ? int'(context_req.hgatp.id[VMID_W-1:0]) : -1;
       if (info.vs_mode == 0 && info.g_mode == 0) begin
@@ -547,7 +554,8 @@ class tb_random_test extends tb_test;
     traffic(64'h7fff_ffff_ffff);
     drain("random traffic");
     report_mix();
-    tb_log::measure({label, "_axi_error_addresses"}, share(longint'(read_failed.num()), longint'(read_seen.num())));
+    tb_log::measure({label, "_axi_error_addresses"}, share(
+                    longint'(read_failed.num()), longint'(read_seen.num())));
     if (env.sb.checked != longint'(requests))
       tb_log::error($sformatf("%0d requests issued, %0d answered", requests, env.sb.checked));
   endtask

@@ -4,7 +4,7 @@ module dkt_sdn_tree
   import dkt_pkg::*;
 #(
   parameter  int unsigned TRACK_DEPTH  = 32,
-  parameter  int unsigned APPLY_DEPTH = 4,
+  parameter  int unsigned APPLY_DEPTH  = 4,
   localparam int unsigned TRACK_SLOT_W = $clog2(TRACK_DEPTH)
 ) (
   input logic   clk_i,
@@ -20,16 +20,16 @@ module dkt_sdn_tree
   output logic       [SDN_TAG_W-1:0] tag_o,
 
   // tree applies waiting for the fence grant
-  output logic                         apply_valid_o,
-  input  logic                         apply_pop_i,
-  output fence_req_t                   apply_fence_o,
+  output logic                          apply_valid_o,
+  input  logic                          apply_pop_i,
+  output fence_req_t                    apply_fence_o,
   output logic       [TRACK_SLOT_W-1:0] apply_slot_o,
 
   // local completion
-  input logic                   local_done_i,
+  input logic                    local_done_i,
   input logic [TRACK_SLOT_W-1:0] local_done_slot_i,
-  input logic                   own_done_i,
-  input logic [  SDN_TAG_W-1:0] own_done_tag_i,
+  input logic                    own_done_i,
+  input logic [   SDN_TAG_W-1:0] own_done_tag_i,
 
   // broadcast fence done at its origin
   output logic                answer_o,

@@ -88,6 +88,7 @@ module dkt_gtlb
   gtlb_entry_t fill_entry;
   gtlb_set_t fill_set;
   gtlb_way_t fill_way;
+  gtlb_way_t plru_way;
   gtlb_way_t fill_victim;
   logic fill_request;
   logic fill_write;
@@ -322,9 +323,9 @@ module dkt_gtlb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_age_q <= '0;
+      fill_age_q   <= '0;
       lookup_age_q <= '0;
-      scrub_age_q <= '0;
+      scrub_age_q  <= '0;
       guard_used_q <= 1'b0;
     end else begin
       guard_used_q <= guard_open && (fill_aged || lookup_aged || scrub_aged);
@@ -420,8 +421,8 @@ module dkt_gtlb
 
       unique case (cmp_op_q)
         OP_PROBE: begin
-          clear_mask[way] = set_valid[way] && probe_vmids[vmid_idx]
-                         && g_leaf_contains(gppn, size, probe_gppn);
+          clear_mask[way] = set_valid[way] && probe_vmids[vmid_idx] &&
+              g_leaf_contains(gppn, size, probe_gppn);
         end
         OP_SCRUB: clear_mask[way] = set_valid[way] && !current;
         default:  clear_mask[way] = 1'b0;
@@ -457,8 +458,8 @@ module dkt_gtlb
     .found_o(free_way_found)
   );
 
-  assign fill_victim = same_found ? same_way : free_way_found ? free_way :
-      plru_victim(plru_q[cmp_set_q]);
+  assign plru_way = plru_victim(plru_q[cmp_set_q]);
+  assign fill_victim = same_found ? same_way : free_way_found ? free_way : plru_way;
 
   // A compare of a vmid whose probe has arrived is thrown away, because the probe may not
   // have cleared that set yet. The slot reads the size again once the probe has finished.
@@ -550,7 +551,7 @@ module dkt_gtlb
   // was decided on the old contents.
   always_comb begin
     valid_d = valid_q;
-    plru_d  = plru_q;
+    plru_d = plru_q;
 
     valid_d[cmp_set_q] = valid_q[cmp_set_q] & ~clear_mask;
     if (write_commit) begin

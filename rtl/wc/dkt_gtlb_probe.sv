@@ -13,18 +13,18 @@ module dkt_gtlb_probe
   output logic                          done_o,
 
   // set reads of the oldest probe
-  output logic                          read_valid_o,
-  output gtlb_set_t                     read_set_o,
-  input  logic                          read_taken_i,
-  output logic       [    GPPN_W-1:0] head_gppn_o,
-  output logic       [VMID_ENTRIES-1:0] head_vmids_o,
+  output logic                         read_valid_o,
+  output gtlb_set_t                    read_set_o,
+  input  logic                         read_taken_i,
+  output logic      [      GPPN_W-1:0] head_gppn_o,
+  output logic      [VMID_ENTRIES-1:0] head_vmids_o,
 
   // vmids of every queued probe, and fills that a queued or arriving probe covers
-  output logic [VMID_ENTRIES-1:0]                   hold_o,
+  output logic [VMID_ENTRIES-1:0]                 hold_o,
   input  logic [             1:0][VMID_IDX_W-1:0] query_vmid_i,
   input  logic [             1:0][    GPPN_W-1:0] query_gppn_i,
   input  logic [             1:0][    GPPN_W-1:0] query_mask_i,
-  output logic [             1:0]                   query_covered_o
+  output logic [             1:0]                 query_covered_o
 );
 
   localparam int unsigned PTR_W = $clog2(PROBE_DEPTH);
@@ -91,15 +91,15 @@ module dkt_gtlb_probe
     .found_o(head_found)
   );
 
-  assign head_first   = size_mask_t'(1) << head_size;
+  assign head_first = size_mask_t'(1) << head_size;
   assign read_valid_o = valid_q[head_q] && head_found;
-  assign read_set_o   = gtlb_set_of(gppn_q[head_q], head_size);
-  assign head_gppn_o  = gppn_q[head_q];
+  assign read_set_o = gtlb_set_of(gppn_q[head_q], head_size);
+  assign head_gppn_o = gppn_q[head_q];
   assign head_vmids_o = vmids_q[head_q];
 
   // The last read of a probe is compared in the cycle after it left, and by then left is
   // empty, so the probe retires at the edge where its last clear lands.
-  assign pop  = valid_q[head_q] && head_left == '0;
+  assign pop = valid_q[head_q] && head_left == '0;
   assign push = probe_i.valid && alive_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

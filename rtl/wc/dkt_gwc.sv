@@ -8,9 +8,9 @@ module dkt_gwc
   input logic rst_ni,
 
   // search from the g-tlb compare stage
-  input  logic [VMID_IDX_W-1:0] search_vmid_i,
-  input  logic [    GPPN_W-1:0] search_gppn_i,
-  output gwc_result_t           search_o,
+  input  logic        [VMID_IDX_W-1:0] search_vmid_i,
+  input  logic        [    GPPN_W-1:0] search_gppn_i,
+  output gwc_result_t                  search_o,
 
   // fill, already checked against queued gpa probes
   input logic      fill_valid_i,
@@ -35,9 +35,11 @@ module dkt_gwc
   logic array_hit;
   logic [1:0] array_level;
   logic search_killed;
+  logic search_on_probe;
   logic search_probed;
   logic search_hit;
 
+  logic fill_on_probe;
   logic fill_fenced;
   logic fill_write;
   gwc_entry_t fill_entry;
@@ -94,17 +96,19 @@ module dkt_gwc
   // searched vmid, and probe masks are nested by level, so the late kill and probe only gate
   // the hit of the deepest match, as in dkt_vswc.
   assign search_killed = kill_i.valid && kill_i.g_stage && kill_i.vmid_mask[search_vmid_i];
+  assign search_on_probe = ((search_gppn_i ^ gpa_probe_i.gppn) & level_mask(array_level)) == '0;
   assign search_probed = gpa_probe_i.valid && gpa_probe_i.vmid_mask[search_vmid_i]
-                      && ((search_gppn_i ^ gpa_probe_i.gppn) & level_mask(array_level)) == '0;
+                      && search_on_probe;
   assign search_hit = array_hit && !search_killed && !search_probed;
   assign search_o.hit = search_hit;
   assign search_o.level = search_hit ? array_level : '0;
 
   // fill
+  assign fill_on_probe = ((fill_i.gppn ^ gpa_probe_i.gppn) & level_mask(fill_i.level)) == '0;
   assign fill_fenced = fill_drop_i
                     || kill_i.valid && kill_i.g_stage && kill_i.vmid_mask[fill_i.vmid_idx]
                     || gpa_probe_i.valid && gpa_probe_i.vmid_mask[fill_i.vmid_idx]
-                    && ((fill_i.gppn ^ gpa_probe_i.gppn) & level_mask(fill_i.level)) == '0;
+                    && fill_on_probe;
   assign fill_write = fill_valid_i && !fill_fenced
                    && fill_i.g_epoch == ctx_state_i.g_epoch[fill_i.vmid_idx];
 

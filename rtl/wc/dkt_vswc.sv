@@ -36,6 +36,7 @@ module dkt_vswc
   logic [VSWC_ENTRIES-1:0] same_key;
   tlb_epoch_t lookup_epoch;
   logic lookup_killed;
+  logic lookup_on_probe;
   logic lookup_probed;
 
   // lookup result
@@ -49,6 +50,7 @@ module dkt_vswc
   // fill
   tlb_epoch_t fill_current;
   logic fill_take;
+  logic fill_on_probe;
   logic fill_fenced;
   logic fill_write;
   vswc_entry_t fill_entry;
@@ -61,7 +63,7 @@ module dkt_vswc
     end
   end
 
-  assign req_ready_o  = alive_q;
+  assign req_ready_o = alive_q;
   assign fill_ready_o = alive_q;
 
   // entry compare
@@ -126,9 +128,10 @@ module dkt_vswc
   // one too. The late kill and probe therefore only gate the hit at the register.
   assign lookup_killed = kill_i.valid
                       && (kill_i.vmid_mask[req_i.vmid_idx] || kill_i.ctx_mask[req_i.ctx_idx]);
+  assign lookup_on_probe = ((req_i.vpn ^ va_probe_i.vpn) & level_mask(hit_level)) == '0;
   assign lookup_probed = va_probe_i.valid
                       && (va_probe_i.vmid_mask[req_i.vmid_idx] || va_probe_i.ctx_mask[req_i.ctx_idx])
-                      && ((req_i.vpn ^ va_probe_i.vpn) & level_mask(hit_level)) == '0;
+                      && lookup_on_probe;
   assign hit_kept = hit && !lookup_killed && !lookup_probed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,11 +158,12 @@ module dkt_vswc
   assign fill_take = fill_valid_i && fill_ready_o;
 
   // a kill or probe in the fill cycle wins over the fill
+  assign fill_on_probe = ((fill_i.vpn ^ va_probe_i.vpn) & level_mask(fill_i.level)) == '0;
   assign fill_fenced = kill_i.valid && (kill_i.vmid_mask[fill_i.vmid_idx]
                                      || kill_i.ctx_mask[fill_i.ctx_idx])
                     || va_probe_i.valid
                     && (va_probe_i.vmid_mask[fill_i.vmid_idx] || va_probe_i.ctx_mask[fill_i.ctx_idx])
-                    && ((fill_i.vpn ^ va_probe_i.vpn) & level_mask(fill_i.level)) == '0;
+                    && fill_on_probe;
   assign fill_write = fill_take && !fill_fenced && fill_i.epoch == fill_current;
 
   always_comb begin

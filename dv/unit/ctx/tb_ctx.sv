@@ -255,11 +255,11 @@ module tb_ctx;
   // key helpers
   function automatic vm_key_t vm_of(ctx_key_t key);
     vm_key_t result;
-    result.virt   = key.virt;
+    result.virt = key.virt;
     result.vs_bare = key.virt && key.vs_atp.mode == MODE_BARE;
     result.g_mode = key.g_atp.mode;
-    result.vmid   = key.g_atp.id[VMID_W-1:0];
-    result.g_ppn  = key.g_atp.ppn;
+    result.vmid = key.g_atp.id[VMID_W-1:0];
+    result.g_ppn = key.g_atp.ppn;
     return result;
   endfunction
 

@@ -287,7 +287,7 @@ module tb_wc;
                                     bit maybe, ref int required);
     if (legal.count < 8) begin
       legal.level[legal.count] = level;
-      legal.ppn[legal.count] = ppn;
+      legal.ppn[legal.count]   = ppn;
       legal.count++;
     end
     if (!maybe && level < required) required = level;
@@ -296,11 +296,11 @@ module tb_wc;
   function automatic void legal_trim(ref wc_legal_t legal, input int required);
     wc_legal_t kept;
     kept.miss_ok = required == 4;
-    kept.count = 0;
+    kept.count   = 0;
     for (int i = 0; i < legal.count; i++) begin
       if (legal.level[i] <= required) begin
         kept.level[kept.count] = legal.level[i];
-        kept.ppn[kept.count] = legal.ppn[i];
+        kept.ppn[kept.count]   = legal.ppn[i];
         kept.count++;
       end
     end
@@ -329,8 +329,11 @@ module tb_wc;
     required = 4;
     foreach (vs_m[i]) begin
       if (vs_m[i].vmid == req.vmid_idx && vs_m[i].ctx == req.ctx_idx
-          && ((vs_m[i].tag ^ req.vpn) & level_cover(int'(vs_m[i].level))) == '0
-          && !vs_cleared(vs_m[i], k, p)) begin
+          && ((vs_m[i].tag ^ req.vpn) & level_cover(
+              int'(vs_m[i].level)
+          )) == '0 && !vs_cleared(
+              vs_m[i], k, p
+          )) begin
         legal_add(legal, int'(vs_m[i].level), vs_m[i].ppn, vs_m[i].maybe, required);
       end
     end
@@ -341,7 +344,7 @@ module tb_wc;
   function automatic void vs_insert(vswc_fill_t f, int occupied);
     int found;
     bit [VPN_W-1:0] tag;
-    tag = f.vpn & level_cover(int'(f.level));
+    tag   = f.vpn & level_cover(int'(f.level));
     found = -1;
     foreach (vs_m[i]) begin
       if (vs_m[i].vmid == f.vmid_idx && vs_m[i].ctx == f.ctx_idx && vs_m[i].level == f.level
@@ -355,7 +358,7 @@ module tb_wc;
       end
     end
     if (found >= 0) begin
-      vs_m[found].ppn = f.table_ppn;
+      vs_m[found].ppn   = f.table_ppn;
       vs_m[found].maybe = 1'b0;
     end else begin
       vs_m.push_back('{f.vmid_idx, f.ctx_idx, f.level, tag, f.table_ppn, 1'b0});
@@ -374,8 +377,9 @@ module tb_wc;
     legal.count = 0;
     required = 4;
     foreach (gw_view[i]) begin
-      if (gw_view[i].vmid == vmid && ((gw_view[i].tag ^ gppn) & level_cover(int'(gw_view[i].level))) == '0)
-      begin
+      if (gw_view[i].vmid == vmid && ((gw_view[i].tag ^ gppn) & level_cover(
+              int'(gw_view[i].level)
+          )) == '0) begin
         legal_add(legal, int'(gw_view[i].level), gw_view[i].ppn, gw_view[i].maybe, required);
       end
     end
@@ -386,7 +390,7 @@ module tb_wc;
   function automatic void gw_insert(gwc_fill_t f, int occupied);
     int found;
     bit [GPPN_W-1:0] tag;
-    tag = f.gppn & level_cover(int'(f.level));
+    tag   = f.gppn & level_cover(int'(f.level));
     found = -1;
     foreach (gw_m[i]) begin
       if (gw_m[i].vmid == f.vmid_idx && gw_m[i].level == f.level && gw_m[i].tag == tag) found = i;
@@ -397,7 +401,7 @@ module tb_wc;
       end
     end
     if (found >= 0) begin
-      gw_m[found].ppn = f.table_ppn;
+      gw_m[found].ppn   = f.table_ppn;
       gw_m[found].maybe = 1'b0;
     end else begin
       gw_m.push_back('{f.vmid_idx, f.level, tag, f.table_ppn, 1'b0});
@@ -443,8 +447,9 @@ module tb_wc;
     // a way may be taken from another key unless this key is surely held
     if ((found < 0 || g_m[found].maybe_since != NEVER) && others >= G_WAYS) begin
       foreach (g_m[i]) begin
-        if (g_m[i].t_rem == NEVER && set_of(g_m[i].tag, g_m[i].size) == set
-            && g_m[i].maybe_since == NEVER) begin
+        if (g_m[i].t_rem == NEVER && set_of(
+                g_m[i].tag, g_m[i].size
+            ) == set && g_m[i].maybe_since == NEVER) begin
           g_m[i].maybe_since = t;
         end
       end
@@ -456,18 +461,9 @@ module tb_wc;
       if (g_m[found].maybe_since > t) g_m[found].maybe_since = t;
     end
 
-    g_m.push_back('{
-        vmid: f.vmid_idx,
-        size: int'(f.size),
-        tag: tag,
-        ppn: f.ppn,
-        perm: f.perm,
-        pbmt: f.pbmt,
-        t_acc: t,
-        t_settle: t + FILL_SETTLE,
-        t_rem: NEVER,
-        maybe_since: NEVER
-    });
+    g_m.push_back('{vmid: f.vmid_idx, size: int'(f.size), tag: tag, ppn: f.ppn, perm: f.perm,
+                  pbmt: f.pbmt, t_acc: t, t_settle: t + FILL_SETTLE, t_rem: NEVER,
+                  maybe_since: NEVER});
   endfunction
 
   task automatic g_check_response(gtlb_resp_t resp, longint t);
@@ -491,25 +487,36 @@ module tb_wc;
     // held while a probe of its vmid is queued
     foreach (probes[i]) begin
       if (probes[i].mask[pend.vmid] && probes[i].arrival < t && probes[i].done >= t) begin
-        fail($sformatf("walker %0d answered at %0d inside the probe window %0d..%0d",
-                       resp.walker, t, probes[i].arrival, probes[i].done));
+        fail($sformatf(
+             "walker %0d answered at %0d inside the probe window %0d..%0d",
+             resp.walker,
+             t,
+             probes[i].arrival,
+             probes[i].done
+             ));
       end
     end
 
     // leaf: the first size with an entry that must be there bounds the answer
     required_size = 4;
     foreach (g_m[i]) begin
-      if (g_m[i].vmid == pend.vmid && ((g_m[i].tag ^ pend.gppn) & size_cover(g_m[i].size)) == '0
-          && g_m[i].t_settle <= pend.h && g_m[i].t_rem > t && g_m[i].maybe_since > t
-          && g_m[i].size < required_size) begin
+      if (g_m[i].vmid == pend.vmid && ((g_m[i].tag ^ pend.gppn) & size_cover(
+              g_m[i].size
+          )) == '0 && g_m[i].t_settle <= pend.h && g_m[i].t_rem > t && g_m[i].maybe_since > t &&
+              g_m[i].size < required_size) begin
         required_size = g_m[i].size;
       end
     end
 
     if (!resp.leaf_hit) begin
       if (required_size != 4) begin
-        fail($sformatf("walker %0d vmid %0d gppn %0h missed, size %0d entry required",
-                       resp.walker, pend.vmid, pend.gppn, required_size));
+        fail($sformatf(
+             "walker %0d vmid %0d gppn %0h missed, size %0d entry required",
+             resp.walker,
+             pend.vmid,
+             pend.gppn,
+             required_size
+             ));
       end
     end else begin
       stat_g_hits++;
@@ -517,17 +524,24 @@ module tb_wc;
       if (int'(resp.size) <= required_size) begin
         foreach (g_m[i]) begin
           if (g_m[i].vmid == pend.vmid && g_m[i].size == int'(resp.size)
-              && ((g_m[i].tag ^ pend.gppn) & size_cover(g_m[i].size)) == '0
-              && g_m[i].t_acc < t && g_m[i].t_rem >= t
-              && page_in_leaf(g_m[i].ppn, g_m[i].size, pend.gppn) == resp.ppn
-              && g_m[i].perm == resp.perm && g_m[i].pbmt == resp.pbmt) begin
+              && ((g_m[i].tag ^ pend.gppn) & size_cover(
+                  g_m[i].size
+              )) == '0 && g_m[i].t_acc < t && g_m[i].t_rem >= t && page_in_leaf(
+                  g_m[i].ppn, g_m[i].size, pend.gppn
+              ) == resp.ppn && g_m[i].perm == resp.perm && g_m[i].pbmt == resp.pbmt) begin
             legal = 1'b1;
           end
         end
       end
       if (!legal) begin
-        fail($sformatf("walker %0d vmid %0d gppn %0h hit size %0d ppn %0h, no such entry",
-                       resp.walker, pend.vmid, pend.gppn, resp.size, resp.ppn));
+        fail($sformatf(
+             "walker %0d vmid %0d gppn %0h hit size %0d ppn %0h, no such entry",
+             resp.walker,
+             pend.vmid,
+             pend.gppn,
+             resp.size,
+             resp.ppn
+             ));
       end
     end
 
@@ -535,8 +549,16 @@ module tb_wc;
     table_legal = gw_legal(pend.vmid, pend.gppn);
     if (resp.table_hit) stat_table_hits++;
     if (!legal_check(table_legal, resp.table_hit, int'(resp.table_level), resp.table_ppn)) begin
-      fail($sformatf("walker %0d table hit %0b L%0d %0h, allowed %s", resp.walker,
-                     resp.table_hit, resp.table_level, resp.table_ppn, legal_text(table_legal)));
+      fail($sformatf(
+           "walker %0d table hit %0b L%0d %0h, allowed %s",
+           resp.walker,
+           resp.table_hit,
+           resp.table_level,
+           resp.table_ppn,
+           legal_text(
+               table_legal
+           )
+           ));
     end
   endtask
 
@@ -546,7 +568,7 @@ module tb_wc;
     g_m.delete();
     gw_view.delete();
     probes.delete();
-    vs_exp_valid = 1'b0;
+    vs_exp_valid  = 1'b0;
     g_fill_doomed = 1'b0;
     foreach (g_pend[w]) g_pend[w].valid = 1'b0;
   endtask
@@ -593,18 +615,18 @@ module tb_wc;
   bit [VMID_ENTRIES-1:0] g_kill_allowed;
 
   function automatic bit [VMID_IDX_W-1:0] pick_vmid();
-    return vmid_pool[$urandom_range(0, num_vmids - 1)];
+    return vmid_pool[$urandom_range(0, num_vmids-1)];
   endfunction
 
   function automatic bit [CTX_IDX_W-1:0] pick_ctx();
-    return ctx_pool[$urandom_range(0, num_ctxs - 1)];
+    return ctx_pool[$urandom_range(0, num_ctxs-1)];
   endfunction
 
   // pages near a few regions, so that entries share tables and sets
   function automatic bit [VPN_W-1:0] pick_page();
     bit [VPN_W-1:0] page;
     int spread;
-    page = region[$urandom_range(0, num_regions - 1)];
+    page   = region[$urandom_range(0, num_regions-1)];
     spread = $urandom_range(0, 5);
     case (spread)
       0: page ^= VPN_W'($urandom_range(0, 15));
@@ -632,7 +654,7 @@ module tb_wc;
       end
     end
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom_range(0, candidates.size() - 1)];
+    return candidates[$urandom_range(0, candidates.size()-1)];
   endfunction
 
   function automatic vswc_fill_t random_vs_fill();
@@ -742,17 +764,14 @@ module tb_wc;
       if (rate_va_probe != 0 && !va_probe.valid && $urandom_range(0, 999) < rate_va_probe) begin
         va_probe = random_va_probe();
       end
-      if (rate_gpa_probe != 0 && !gpa_probe.valid && probe_ready_hist[1]
-          && $urandom_range(0, 999) < rate_gpa_probe) begin
+      if (rate_gpa_probe != 0 && !gpa_probe.valid && probe_ready_hist[1] && $urandom_range(
+              0, 999
+          ) < rate_gpa_probe) begin
         gpa_probe = random_gpa_probe();
       end
       if (vs_req_q.size() == 0 && $urandom_range(0, 99) < rate_vs_req) begin
-        vs_req_q.push_back('{
-            walker: WALKER_W'($urandom_range(0, NUM_WALKERS - 1)),
-            vmid_idx: pick_vmid(),
-            ctx_idx: pick_ctx(),
-            vpn: pick_page()
-        });
+        vs_req_q.push_back('{walker: WALKER_W'($urandom_range(0, NUM_WALKERS - 1)),
+                           vmid_idx: pick_vmid(), ctx_idx: pick_ctx(), vpn: pick_page()});
       end
       if (vs_fill_q.size() == 0 && $urandom_range(0, 99) < rate_vs_fill) begin
         vs_fill_q.push_back(random_vs_fill());
@@ -760,7 +779,8 @@ module tb_wc;
       if (g_req_q.size() == 0 && $urandom_range(0, 99) < rate_g_req) begin
         walker = free_walker();
         if (walker >= 0) begin
-          g_req_q.push_back('{walker: WALKER_W'(walker), vmid_idx: pick_vmid(), gppn: pick_page()});
+          g_req_q.push_back('{walker: WALKER_W'(walker), vmid_idx: pick_vmid(), gppn: pick_page()
+                            });
         end
       end
       if (g_fill_q.size() == 0 && !g_fill_valid && $urandom_range(0, 99) < rate_g_fill) begin
@@ -803,7 +823,7 @@ module tb_wc;
     end
     if (!scrub_valid && scrub_q.size() != 0) begin
       scrub_valid = 1'b1;
-      scrub_set = 7'(scrub_q.pop_front());
+      scrub_set   = 7'(scrub_q.pop_front());
     end
   endtask
 
@@ -828,8 +848,8 @@ module tb_wc;
   task automatic reset_context();
     for (int v = 0; v < VMID_ENTRIES; v++) begin
       vs_epoch[v] <= '0;
-      g_epoch[v] <= '0;
-      g_sizes[v] <= '0;
+      g_epoch[v]  <= '0;
+      g_sizes[v]  <= '0;
       g_used[v] = 1'b0;
       g_floor[v] = '0;
       g_snapshot[v] = '0;
@@ -880,8 +900,15 @@ module tb_wc;
       vs_seen_resp = vs_resp;
       if (vs_resp.walker != vs_exp_walker) fail("vs response walker");
       if (!legal_check(vs_exp, vs_resp.hit, int'(vs_resp.level), vs_resp.table_ppn)) begin
-        fail($sformatf("vs response hit %0b L%0d %0h, allowed %s", vs_resp.hit, vs_resp.level,
-                       vs_resp.table_ppn, legal_text(vs_exp)));
+        fail($sformatf(
+             "vs response hit %0b L%0d %0h, allowed %s",
+             vs_resp.hit,
+             vs_resp.level,
+             vs_resp.table_ppn,
+             legal_text(
+                 vs_exp
+             )
+             ));
       end
     end
     vs_exp_valid = vs_take;
@@ -929,7 +956,8 @@ module tb_wc;
     // gpa probe arrival
     if (gpa_probe.valid) begin
       stat_probes++;
-      probes.push_back('{arrival: t, done: NEVER, mask: gpa_probe.vmid_mask, gppn: gpa_probe.gppn});
+      probes.push_back('{arrival: t, done: NEVER, mask: gpa_probe.vmid_mask,
+                       gppn: gpa_probe.gppn});
     end
 
     // vs walk cache: clears, then the fill
@@ -945,7 +973,9 @@ module tb_wc;
       as_rec = '{vs_fill.vmid_idx, vs_fill.ctx_idx, vs_fill.level, vs_fill.vpn, '0, 1'b0};
       if (vs_fill.epoch.vs_epoch == vs_epoch[vs_fill.vmid_idx]
           && vs_fill.epoch.ctx_epoch == cx_epoch[vs_fill.ctx_idx]
-          && !vs_cleared(as_rec, kill, va_probe)) begin
+          && !vs_cleared(
+              as_rec, kill, va_probe
+          )) begin
         vs_insert(vs_fill, vs_occupied);
       end
     end
@@ -960,8 +990,11 @@ module tb_wc;
     if (gw_take) begin
       gw_rec_t as_rec;
       as_rec = '{gw_fill.vmid_idx, gw_fill.level, gw_fill.gppn, '0, 1'b0};
-      if (gw_fill.g_epoch == g_epoch[gw_fill.vmid_idx] && !gw_cleared(as_rec, kill, gpa_probe)
-          && !probe_covers(gw_fill.vmid_idx, gw_fill.gppn, level_cover(int'(gw_fill.level)))) begin
+      if (gw_fill.g_epoch == g_epoch[gw_fill.vmid_idx] && !gw_cleared(
+              as_rec, kill, gpa_probe
+          ) && !probe_covers(
+              gw_fill.vmid_idx, gw_fill.gppn, level_cover(int'(gw_fill.level))
+          )) begin
         gw_insert(gw_fill, gw_occupied);
       end
     end
@@ -974,7 +1007,9 @@ module tb_wc;
           g_m[i].t_rem = t;
         end
         if (gpa_probe.valid && gpa_probe.vmid_mask[g_m[i].vmid]
-            && ((g_m[i].tag ^ gpa_probe.gppn) & size_cover(g_m[i].size)) == '0) begin
+            && ((g_m[i].tag ^ gpa_probe.gppn) & size_cover(
+                g_m[i].size
+            )) == '0) begin
           g_m[i].t_rem = t;
         end
       end
@@ -1002,17 +1037,34 @@ module tb_wc;
                      || probe_covers(g_fill.vmid_idx, g_fill.gppn, size_cover(int'(g_fill.size))));
 
     if (debug) begin
-      if (g_take) $display("%0d: lookup w%0d vmid %0d gppn %0h", t, g_req.walker, g_req.vmid_idx, g_req.gppn);
-      if (g_resp_valid) $display("%0d: resp w%0d leaf %0b size %0d ppn %0h table %0b L%0d", t,
-                                 g_resp.walker, g_resp.leaf_hit, g_resp.size, g_resp.ppn,
-                                 g_resp.table_hit, g_resp.table_level);
-      if (g_fill_take) $display("%0d: fill vmid %0d e%0d gppn %0h size %0d ppn %0h (epoch %0d)", t,
-                                g_fill.vmid_idx, g_fill.g_epoch, g_fill.gppn, g_fill.size,
-                                g_fill.ppn, g_epoch[g_fill.vmid_idx]);
-      if (kill.valid) $display("%0d: kill g %0b vmids %0h advance %0h", t, kill.g_stage,
-                               kill.vmid_mask, advance);
-      if (gpa_probe.valid) $display("%0d: gpa probe vmids %0h gppn %0h", t, gpa_probe.vmid_mask,
-                                    gpa_probe.gppn);
+      if (g_take)
+        $display("%0d: lookup w%0d vmid %0d gppn %0h", t, g_req.walker, g_req.vmid_idx, g_req.gppn);
+      if (g_resp_valid)
+        $display(
+            "%0d: resp w%0d leaf %0b size %0d ppn %0h table %0b L%0d",
+            t,
+            g_resp.walker,
+            g_resp.leaf_hit,
+            g_resp.size,
+            g_resp.ppn,
+            g_resp.table_hit,
+            g_resp.table_level
+        );
+      if (g_fill_take)
+        $display(
+            "%0d: fill vmid %0d e%0d gppn %0h size %0d ppn %0h (epoch %0d)",
+            t,
+            g_fill.vmid_idx,
+            g_fill.g_epoch,
+            g_fill.gppn,
+            g_fill.size,
+            g_fill.ppn,
+            g_epoch[g_fill.vmid_idx]
+        );
+      if (kill.valid)
+        $display("%0d: kill g %0b vmids %0h advance %0h", t, kill.g_stage, kill.vmid_mask, advance);
+      if (gpa_probe.valid)
+        $display("%0d: gpa probe vmids %0h gppn %0h", t, gpa_probe.vmid_mask, gpa_probe.gppn);
       if (probe_done) $display("%0d: probe done", t);
     end
 
@@ -1193,7 +1245,7 @@ module tb_wc;
   // directed helpers
   task automatic wait_vs(output vswc_resp_t resp);
     int limit;
-    limit = 0;
+    limit   = 0;
     vs_seen = 1'b0;
     while (!vs_seen && limit < 20) begin
       step();
@@ -1209,21 +1261,24 @@ module tb_wc;
     vs_req_q.push_back('{walker: 4'd3, vmid_idx: vmid, ctx_idx: ctx, vpn: vpn});
     wait_vs(resp);
     if (resp.hit != hit || hit && (int'(resp.level) != level || resp.table_ppn != ppn)) begin
-      fail($sformatf("vs lookup %0h: hit %0b L%0d %0h, expected hit %0b L%0d %0h", vpn, resp.hit,
-                     resp.level, resp.table_ppn, hit, level, ppn));
+      fail($sformatf(
+           "vs lookup %0h: hit %0b L%0d %0h, expected hit %0b L%0d %0h",
+           vpn,
+           resp.hit,
+           resp.level,
+           resp.table_ppn,
+           hit,
+           level,
+           ppn
+           ));
     end
   endtask
 
   task automatic vs_put(bit [VMID_IDX_W-1:0] vmid, bit [CTX_IDX_W-1:0] ctx, bit [VPN_W-1:0] vpn,
                         int level, bit [PPN_W-1:0] ppn);
-    vs_fill_q.push_back('{
-        vmid_idx: vmid,
-        ctx_idx: ctx,
-        epoch: '{vs_epoch: vs_epoch[vmid], ctx_epoch: cx_epoch[ctx]},
-        vpn: vpn,
-        level: 2'(level),
-        table_ppn: ppn
-    });
+    vs_fill_q.push_back('{vmid_idx: vmid, ctx_idx: ctx,
+                        epoch: '{vs_epoch: vs_epoch[vmid], ctx_epoch: cx_epoch[ctx]}, vpn: vpn,
+                        level: 2'(level), table_ppn: ppn});
     run(2);
   endtask
 
@@ -1248,8 +1303,16 @@ module tb_wc;
     longint seen;
     g_lookup(5, vmid, gppn, resp, seen);
     if (resp.leaf_hit != hit || hit && (int'(resp.size) != size || resp.ppn != ppn)) begin
-      fail($sformatf("g lookup %0h: hit %0b size %0d ppn %0h, expected %0b %0d %0h", gppn,
-                     resp.leaf_hit, resp.size, resp.ppn, hit, size, ppn));
+      fail($sformatf(
+           "g lookup %0h: hit %0b size %0d ppn %0h, expected %0b %0d %0h",
+           gppn,
+           resp.leaf_hit,
+           resp.size,
+           resp.ppn,
+           hit,
+           size,
+           ppn
+           ));
     end
     if (latency != 0 && seen != latency) begin
       fail($sformatf("g lookup %0h answered after %0d cycles, expected %0d", gppn, seen, latency));
@@ -1258,28 +1321,17 @@ module tb_wc;
 
   task automatic g_put(bit [VMID_IDX_W-1:0] vmid, bit [GPPN_W-1:0] gppn, int size,
                        bit [PPN_W-1:0] ppn);
-    g_fill_q.push_back('{
-        vmid_idx: vmid,
-        g_epoch: g_epoch[vmid],
-        gppn: gppn,
-        size: page_size_e'(size),
-        ppn: ppn,
-        perm: g_perm_t'(4'b1011),
-        pbmt: 2'(size)
-    });
+    g_fill_q.push_back('{vmid_idx: vmid, g_epoch: g_epoch[vmid], gppn: gppn,
+                       size: page_size_e'(size), ppn: ppn, perm: g_perm_t'(4'b1011),
+                       pbmt: 2'(size)});
     while (g_fill_q.size() != 0 || g_fill_valid) step();
     run(int'(FILL_SETTLE));
   endtask
 
   task automatic gw_put(bit [VMID_IDX_W-1:0] vmid, bit [GPPN_W-1:0] gppn, int level,
                         bit [PPN_W-1:0] ppn);
-    gw_fill_q.push_back('{
-        vmid_idx: vmid,
-        g_epoch: g_epoch[vmid],
-        gppn: gppn,
-        level: 2'(level),
-        table_ppn: ppn
-    });
+    gw_fill_q.push_back('{vmid_idx: vmid, g_epoch: g_epoch[vmid], gppn: gppn, level: 2'(level),
+                        table_ppn: ppn});
     run(2);
   endtask
 
