@@ -239,7 +239,7 @@ Layout
 
 The shootdown tree, the walk pipeline, the L2 banks and the G-TLB do not
 shrink with the reduced sizes, so the reduced block still synthesizes to
-317,002 cells, well past the 40,000 or so that route on one machine of 24 GB.
+about 317,000 cells, well past the 40,000 or so that route on one machine of 24 GB.
 ``make pnr`` therefore lays the reduced design out unit by unit, with dkt_l1
 and dkt_l2 taken by their submodules: ``dkt_l2_bank``, ``dkt_l2_front``,
 ``dkt_walk``, ``dkt_sdn``, ``dkt_gtlb``, ``dkt_l1_slice``,

@@ -107,7 +107,7 @@ make test.
 
 `make gate` and `make pnr` run at the reduced sizes that the define
 `DKT_SMALL` selects (four cores, two walkers and smaller arrays, listed in
-`doc/results.rst`). The reduced block is still 317,002 cells, so `make pnr`
+`doc/results.rst`). The reduced block is still about 317,000 cells, so `make pnr`
 lays it out unit by unit from one `syn/config.mk` and one
 `syn/constraint.sdc`.
 
@@ -216,7 +216,7 @@ fails on any error that its pattern does not match.
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
 | Whole-block timing of the landed RTL | The last `make synth` (+154.8 ps) predates the kill copies of dkt_ctx, which were timed in a unit run of dkt_ctx only (+412.6 ps, the kill at +538.2 ps). The load of each kill copy in the whole-block netlist has not been measured. |
 | Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The layout of `make pnr` covers the reduced sizes only, unit by unit. |
-| Layout of the whole block | The reduced block is 317,002 cells, so it is laid out unit by unit, and the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Of the 14 units only dkt_walk and dkt_l2_front have been laid out to the end, and dkt_walk misses hold at the fast corner (-5.2 ps on 42 endpoints). |
+| Layout of the whole block | The reduced block is about 317,000 cells, so it is laid out unit by unit, and the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Of the 14 units only dkt_walk and dkt_l2_front have been laid out to the end, and dkt_walk misses hold at the fast corner (-5.2 ps on 42 endpoints). |
 | Gate-level smoke | `make gate` builds `dv/tb` on the 316,786-cell netlist of the reduced sizes as 18 blocks of at most 60,000 cells (`dv/gate/split_netlist`), and the smoke fails on it. Verilator 5.052 turns the sequential UDP tables of the PDK's flop models (DFFHQx4, DFFASRHQNx1) into blocking assignments, so a flop can take the value that its driving flop takes on the same edge. The first PTE read of the second request goes out one cycle late to a wrong address, and the testbench stops at its 20,000-cycle hang check. Icarus on the same netlist and the RTL both issue that read to 0x1000000240 in cycle 27, and a three-flop chain of DFFHQx4 shows the same race in Verilator alone. With only those two cells replaced by models that update with nonblocking assignments, the same build passed the smoke (12 responses, 1,001 cycles, 98 memory reads, as on the RTL). Those models are not the PDK's, so they are not part of `make gate`. |
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
 | Mutants | Every one of the 30 rows is enabled. Two rows are waived as equivalent, each proved by eqy at reduced sizes (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
