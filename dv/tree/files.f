@@ -1,5 +1,6 @@
-// dkt_top comes from block.f, so only the package of the RTL is read here
+// dkt_top comes from block.f, so only the packages that the testbench reads are here
 rtl/dkt_pkg.sv
+rtl/l2/dkt_l2_pkg.sv
 dv/tb/tb_lint.vlt
 dv/tree/tb_tree_lint.vlt
 dv/tree/tb_tree_block.vlt

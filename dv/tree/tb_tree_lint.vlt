@@ -9,3 +9,6 @@ lint_off -rule UNUSEDSIGNAL -file "*tb_dut_if.sv"
 // dkt_sdn that share a name with a dkt_top signal. The RTL lint of dkt_top does not report them.
 lint_off -rule VARHIDDEN -file "*rtl/sdn/dkt_sdn*.sv" -match "*'fence'*"
 lint_off -rule VARHIDDEN -file "*rtl/sdn/dkt_sdn*.sv" -match "*'cmd'*"
+
+// The testbench reads only a few parameters of the L2 package, whose RTL users are in the block.
+lint_off -rule UNUSEDPARAM -file "*rtl/l2/dkt_l2_pkg.sv"
