@@ -1612,9 +1612,6 @@ line is left out, and the script prints each exclusion with its reason.
 
    * - Line
      - Reason
-   * - dkt_scrub, default arm of the sweep state case
-     - The case lists all four encodings of the two-bit state, so the
-       default arm cannot be reached.
    * - dkt_l2_pkg, the three case arms of l2_page
      - Verilator 5.052 places the counter of a case arm that holds only a
        return after the return statement, so the arm reads zero even when it
