@@ -193,18 +193,29 @@ the kill copies of dkt_ctx and the review changes.
 | `dv/tb` smoke on the synthesized netlist | fails (see known issues), built in 874 s on two CPUs as 18 blocks, at most 1.2 GB in one process |
 | Control outputs unknown after reset from X (Icarus) | none in 64 cycles |
 
-Measured by `make pnr PNR_UNITS="dkt_walk dkt_l2_front"` at the reduced
-sizes, printed by `scripts/pnr_report`. `dkt_l2_front` passes. `dkt_walk`
-fails on hold at the fast corner. The other twelve units have not been laid
-out.
+Measured by `make pnr` at the reduced sizes, unit by unit, printed by
+`scripts/pnr_report`, with slack at the slow (WC) and fast (BC) corner on
+extracted parasitics. Every unit listed has every net routed and no router
+DRC violation. The hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk`
+for the run, and the RTL of every run is the RTL before the kill copies of
+dkt_ctx and the review changes. `doc/results.rst` gives the method.
 
-| Figure | dkt_walk | dkt_l2_front |
-|---|---|---|
-| Standard cells (physical-only cells) | 26,889 (38,378) | 7,495 (10,031) |
-| Area, utilization | 3,494.3 um2, 44.45% | 765.2 um2, 42.32% |
-| Setup slack, slow (WC) and fast (BC) corner | +832.1 ps, +915.9 ps | +254.9 ps, +590.4 ps |
-| Hold slack, slow (WC) and fast (BC) corner | +40.3 ps, -5.2 ps (42 endpoints) | +17.6 ps, +0.6 ps |
-| Router DRC violations, unrouted nets | 0, 0 | 0, 0 |
+| Unit | Cells | Setup WC, BC | Hold WC, BC | Hold margin | Result |
+|---|---|---|---|---|---|
+| dkt_scrub | 497 | +1,366.5, +1,580.7 ps | +35.5, +19.7 ps | 20 ps | pass |
+| dkt_sdn_relookup | 368 | +902.0, +947.3 ps | +7.4, +2.7 ps | 2 ps | pass |
+| dkt_wsched | 4,045 | +345.1, +679.5 ps | +9.7, +1.7 ps | 2 ps | pass |
+| dkt_l2_probe | 4,676 | +1,089.9, +1,437.6 ps | +8.6, +1.8 ps | 2 ps | pass |
+| dkt_vswc | 7,088 | +424.1, +1,116.4 ps | +7.4, +1.7 ps | 2 ps | pass |
+| dkt_l2_front | 7,495 | +254.9, +590.4 ps | +17.6, +0.6 ps | none | pass |
+| dkt_l2_huge | 9,075 | +918.7, +1,361.3 ps | +26.0, +9.5 ps | 10 ps | pass |
+| dkt_l2_collect | 12,369 | +153.8, +541.9 ps | +19.9, -0.2 ps (1 endpoint) | 10 ps at CTS, none after global routing | fails on hold |
+| dkt_walk | 26,889 | +832.1, +915.9 ps | +40.3, -5.2 ps (42 endpoints) | none | fails on hold |
+
+dkt_l1_slice, dkt_gtlb, dkt_l2_bank, dkt_sdn and dkt_ctx have not been laid
+out. The standing configuration aims hold repair 2 ps above zero, and 10 ps
+for dkt_walk. A margin of 20 ps stopped dkt_sdn_relookup, and 10 ps stopped
+dkt_l2_probe, at the resizer's hold buffer limit in clock tree synthesis.
 
 ## Known issues
 
@@ -216,7 +227,7 @@ fails on any error that its pattern does not match.
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
 | Whole-block timing of the landed RTL | The last `make synth` (+154.8 ps) predates the kill copies of dkt_ctx, which were timed in a unit run of dkt_ctx only (+412.6 ps, the kill at +538.2 ps). The load of each kill copy in the whole-block netlist has not been measured. |
 | Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The layout of `make pnr` covers the reduced sizes only, unit by unit. |
-| Layout of the whole block | The reduced block is about 317,000 cells, so it is laid out unit by unit, and the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Of the 14 units only dkt_walk and dkt_l2_front have been laid out to the end, and dkt_walk misses hold at the fast corner (-5.2 ps on 42 endpoints). |
+| Layout of the whole block | The reduced block is about 317,000 cells, so it is laid out unit by unit, and the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Of the 14 units, seven pass layout, dkt_l2_collect (-0.2 ps) and dkt_walk (-5.2 ps) miss hold at the fast corner in runs made before the standing hold margins, and dkt_l1_slice, dkt_gtlb, dkt_l2_bank, dkt_sdn and dkt_ctx have not been laid out. |
 | Gate-level smoke | `make gate` builds `dv/tb` on the 316,786-cell netlist of the reduced sizes as 18 blocks of at most 60,000 cells (`dv/gate/split_netlist`), and the smoke fails on it. Verilator 5.052 turns the sequential UDP tables of the PDK's flop models (DFFHQx4, DFFASRHQNx1) into blocking assignments, so a flop can take the value that its driving flop takes on the same edge. The first PTE read of the second request goes out one cycle late to a wrong address, and the testbench stops at its 20,000-cycle hang check. Icarus on the same netlist and the RTL both issue that read to 0x1000000240 in cycle 27, and a three-flop chain of DFFHQx4 shows the same race in Verilator alone. With only those two cells replaced by models that update with nonblocking assignments, the same build passed the smoke (12 responses, 1,001 cycles, 98 memory reads, as on the RTL). Those models are not the PDK's, so they are not part of `make gate`. |
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
 | Mutants | Every one of the 30 rows is enabled. Two rows are waived as equivalent, each proved by eqy at reduced sizes (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
