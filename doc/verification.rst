@@ -1621,7 +1621,7 @@ Results
 ~~~~~~~
 
 The figures below come from the ``make coverage`` of one ``bash .ci/run``
-on a clean clone, 121 runs, all passing. The target reported them as met.
+on a clean clone, 122 runs, all passing. The target reported them as met.
 
 .. list-table::
    :header-rows: 1
@@ -1632,9 +1632,9 @@ on a clean clone, 121 runs, all passing. The target reported them as met.
      - Branches
      - Share
    * - ctx
-     - 155 of 155
+     - 165 of 165
      - 100.0%
-     - 86 of 86
+     - 96 of 96
      - 100.0%
    * - dkt_top
      - 17 of 17
@@ -1674,22 +1674,22 @@ on a clean clone, 121 runs, all passing. The target reported them as met.
    * - walk
      - 286 of 286
      - 100.0%
-     - 85 of 86
-     - 98.8%
+     - 91 of 92
+     - 98.9%
    * - wc
-     - 183 of 183
+     - 182 of 182
      - 100.0%
      - 119 of 122
      - 97.5%
    * - wsched
-     - 56 of 56
+     - 66 of 66
      - 100.0%
-     - 42 of 42
+     - 52 of 52
      - 100.0%
    * - total
-     - 1316 of 1316
+     - 1335 of 1335
      - 100.0%
-     - 780 of 788
+     - 806 of 814
      - 99.0%
 
 All four cover properties of dkt_wsched are reached, and every cover point

@@ -159,14 +159,14 @@ of four instances two hops deep (root, two children, one grandchild).
 | Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound grown by the restart limit (19,264 to 31,936 cycles) | 671 to 1,327 | `restart_limit` |
 | Applies held by the root without their dones while broadcasts flood the tree and credits for flits up link 1 return after 64 cycles, and every fence answered afterwards | stops at 32, nothing lost, no hang | 32 for 292 and 433 cycles, every fence answered (1,970 to 2,342 cycles after the flood) | `bcast_apply_room` (seeds 1, 2) |
 
-Measured by `make coverage` (121 runs of the unit testbenches, every
+Measured by `make coverage` (122 runs of the unit testbenches, every
 `dv/tree` run and a `dv/tb` subset, merged). The figures by unit are in
 `doc/verification.rst`.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Line coverage of `rtl/` | at least 90% | 100.0% (1,316 of 1,316) |
-| Branch coverage of `rtl/` | at least 90% | 99.0% (780 of 788) |
+| Line coverage of `rtl/` | at least 90% | 100.0% (1,335 of 1,335) |
+| Branch coverage of `rtl/` | at least 90% | 99.0% (806 of 814) |
 | Cover properties and test plan cover points | every one hit | every one hit |
 
 Measured by `make synth` at full size, 2.6 ns and the slow corner, before
