@@ -77,19 +77,27 @@ What is not yet done or not yet measured is listed under known issues below.
 | `dv/formal/` | SymbiYosys proofs of the common library, the walk scheduler, the walk request issue, the epoch registers, the shootdown link and the ack tracker |
 | `dv/model/` | C reference model, reached over DPI |
 | `dv/rumur/` | Murphi models of the fence protocol |
-| `dv/mutants/` | mutant table |
+| `dv/mutants/` | mutant table and the eqy proofs of the equivalent rows |
+| `dv/coverage/` | runs that `make coverage` counts, exclusions with their reasons, and the test plan's cover points |
 | `doc/` | interface, architecture, design review, verification plan, fence models, results, build and test flow |
 | `syn/` | flow configuration, SDC, timing script and RAM macro models for the ASAP7 flow |
 | `include/` | C header with the port encodings |
+| `scripts/` | the scripts behind the make targets |
+| `.ci/run` | the CI entry point |
 
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-rumur for the models and OpenROAD-flow-scripts for synthesis and layout.
-`bash .ci/run` installs what is missing from apt and runs the six CI targets
-(lint, elab, test, coverage, formal, mutants). `doc/flow.rst` describes how
-the builds share their jobs and how coverage and mutants reuse the runs of
-make test.
+rumur for the models, OpenROAD-flow-scripts for synthesis and layout, and
+Icarus Verilog for the reset check of the netlist.
+
+Every landing passes `bash .ci/run`, which runs `make lint`, `make elab`,
+`make test`, `make formal`, `make mutants` and `make coverage` on a clean
+clone. It needs Verilator, slang, Yosys and SymbiYosys on PATH, installs the
+other packages it uses from apt, and its wall times are given under Times.
+`make model`, `make synth`, `make pnr` and `make gate` run only
+for a release (see Release). `doc/flow.rst` describes how the builds share
+their jobs and how coverage and mutants reuse the runs of make test.
 
 | Command | What it does |
 |---|---|
@@ -225,10 +233,10 @@ fails on any error that its pattern does not match.
 | Issue | Reason |
 |---|---|
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
-| Whole-block timing of the landed RTL | The last `make synth` (+154.8 ps) predates the kill copies of dkt_ctx, which were timed in a unit run of dkt_ctx only (+412.6 ps, the kill at +538.2 ps). The load of each kill copy in the whole-block netlist has not been measured. |
+| Whole-block timing of the landed RTL | The last `make synth` predates the kill copies of dkt_ctx, which were timed in a unit run of dkt_ctx only (`doc/results.rst`). The load of each kill copy in the whole-block netlist has not been measured. |
 | Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The layout of `make pnr` covers the reduced sizes only, unit by unit. |
-| Layout of the whole block | The reduced block is about 317,000 cells, so it is laid out unit by unit, and the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Of the 14 units, seven pass layout, dkt_l2_collect (-0.2 ps) and dkt_walk (-5.2 ps) miss hold at the fast corner in runs made before the standing hold margins, and dkt_l1_slice, dkt_gtlb, dkt_l2_bank, dkt_sdn and dkt_ctx have not been laid out. |
-| Gate-level smoke | `make gate` builds `dv/tb` on the 316,786-cell netlist of the reduced sizes as 18 blocks of at most 60,000 cells (`dv/gate/split_netlist`), and the smoke fails on it. Verilator 5.052 turns the sequential UDP tables of the PDK's flop models (DFFHQx4, DFFASRHQNx1) into blocking assignments, so a flop can take the value that its driving flop takes on the same edge. The first PTE read of the second request goes out one cycle late to a wrong address, and the testbench stops at its 20,000-cycle hang check. Icarus on the same netlist and the RTL both issue that read to 0x1000000240 in cycle 27, and a three-flop chain of DFFHQx4 shows the same race in Verilator alone. With only those two cells replaced by models that update with nonblocking assignments, the same build passed the smoke (12 responses, 1,001 cycles, 98 memory reads, as on the RTL). Those models are not the PDK's, so they are not part of `make gate`. |
+| Layout of the whole block | The reduced block is laid out unit by unit, so the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Not every unit passes layout yet, and some have not been laid out (see Measured results). |
+| Gate-level smoke | `make gate` builds `dv/tb` on the netlist of the reduced sizes in blocks of at most 60,000 cells (`dv/gate/split_netlist`), and the smoke fails on it. Verilator 5.052 turns the sequential UDP tables of the PDK's flop models (DFFHQx4, DFFASRHQNx1) into blocking assignments, so a flop can take the value that its driving flop takes on the same edge. The first PTE read of the second request goes out one cycle late to a wrong address, and the testbench stops at its 20,000-cycle hang check. Icarus on the same netlist and the RTL both issue that read to 0x1000000240 in cycle 27, and a three-flop chain of DFFHQx4 shows the same race in Verilator alone. With only those two cells replaced by models that update with nonblocking assignments, the same build passed the smoke with the figures of the RTL. Those models are not the PDK's, so they are not part of `make gate`. |
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
 | Mutants | Every one of the 30 rows is enabled. Two rows are waived as equivalent, each proved by eqy at reduced sizes (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
@@ -237,3 +245,17 @@ fails on any error that its pattern does not match.
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
 
 ## Release
+
+A release passes `bash .ci/run` and the four checks below, which run
+outside CI because they need the OpenROAD flow or hours of machine time.
+Each fails on a missing tool, report or report section.
+
+| Check | What it needs |
+|---|---|
+| `make model` | rumur (installed from apt when the script runs as root) and gcc. Each model is stopped after five minutes, and every one finished within three (`doc/fence_models.rst`). |
+| `make synth` | `FLOW_HOME` set to the flow directory of OpenROAD-flow-scripts. The last full-size run took about two hours and 3.4 GB (`doc/results.rst`). |
+| `make pnr` | `FLOW_HOME`. The units are laid out one at a time, because about 40,000 cells is what routes on a machine of 24 GB, and `scripts/pnr_report` prints each unit's figures and fails on a missing report or an unparsed line. The time of a whole run has not been recorded. |
+| `make gate` | `FLOW_HOME` for the synthesis of the reduced sizes and the ASAP7 cell models, Icarus Verilog for the reset check from X, and `/usr/bin/time` (Debian package time). Each smoke run is stopped after an hour, and the time and memory of the netlist build are given under Measured results. |
+
+A release also has every feature built and no known data corruption or
+hang.
