@@ -5,6 +5,8 @@ module tb_regs;
   import "DPI-C" function string dkt_regs_name(int index);
   import "DPI-C" function int dkt_regs_value(int index);
 
+  localparam string HEADER = "include/dkt_regs.h";
+
   int errors = 0;
   int expected[string];
 
@@ -26,6 +28,63 @@ module tb_regs;
   function automatic int perm_bit(perm_t perm);
     return int'(4'(perm));
   endfunction
+
+  // first word of a line after its leading blanks, and the rest of the line
+  function automatic string first_word(string line, output string rest);
+    int start = 0;
+    int stop;
+    while (start < line.len() && (line[start] == " " || line[start] == "\t")) start++;
+    stop = start;
+    while (stop < line.len() && !(line[stop] inside {" ", "\t", "\n", "\r"})) stop++;
+    rest = stop < line.len() ? line.substr(stop, line.len() - 1) : "";
+    return stop > start ? line.substr(start, stop - 1) : "";
+  endfunction
+
+  // The table of regs_dpi.c is written by hand, so the header text is read as well, and every
+  // macro that it defines must be in that table.
+  task automatic header_macros(int seen[string], output int count);
+    int file;
+    string line;
+    string directive;
+    string macro;
+    string value;
+    string guard;
+    count = 0;
+    file  = $fopen(HEADER, "r");
+    if (file == 0) begin
+      $display("ERROR: %s cannot be opened", HEADER);
+      errors++;
+      return;
+    end
+    forever begin
+      if ($fgets(line, file) == 0) break;
+      directive = first_word(line, line);
+      if (directive == "#ifndef") begin
+        guard = first_word(line, line);
+      end else if (directive == "#define") begin
+        macro = first_word(line, line);
+        value = first_word(line, line);
+        if (macro == guard && value == "") continue;
+        if (macro.len() < 5 || macro.substr(0, 3) != "DKT_" || value == "") begin
+          $display("ERROR: cannot parse the definition of %s in %s", macro, HEADER);
+          errors++;
+        end else if (!seen.exists(macro.substr(4, macro.len() - 1))) begin
+          $display("ERROR: %s of %s is not checked against dkt_pkg", macro, HEADER);
+          errors++;
+        end
+        count++;
+      end else if (directive.len() > 0 && directive[0] == "#"
+                   && !(directive inside {"#endif", "#include"})) begin
+        $display("ERROR: unexpected directive %s in %s", directive, HEADER);
+        errors++;
+      end
+    end
+    $fclose(file);
+    if (guard == "") begin
+      $display("ERROR: %s has no include guard", HEADER);
+      errors++;
+    end
+  endtask
 
   task automatic package_values();
     sdn_flit_t flit;
@@ -136,6 +195,7 @@ module tb_regs;
     string name;
     int value;
     int seen[string];
+    int macros;
 
     package_values();
 
@@ -160,6 +220,14 @@ module tb_regs;
         $display("ERROR: DKT_%s is missing from the header", key);
         errors++;
       end
+    end
+
+    // every macro of the header in the checked table
+    header_macros(seen, macros);
+    if (macros != dkt_regs_count()) begin
+      $display("ERROR: %s defines %0d values and %0d are checked", HEADER, macros,
+               dkt_regs_count());
+      errors++;
     end
 
     $display("MEASURE header values checked: %0d", dkt_regs_count());
