@@ -120,7 +120,8 @@ The core ports and the AXI channels use valid and ready. A transfer takes
 place in a cycle in which both are high. A sender keeps valid and its payload
 stable until the transfer. The block applies the same rule to its own valid
 outputs, and no valid output of the block depends combinationally on a ready
-input.
+input. While an input valid is high its whole payload must be known (no X or
+Z). A payload output carries no meaning while its valid is low.
 
 ``core_req_ready_o`` is meaningful only while ``core_req_valid_i`` is high.
 For a translation it depends on the state of the slice alone. For a fence it
@@ -202,7 +203,7 @@ Core request
 
 The satp modes accepted are bare, Sv39 and Sv48. The hgatp modes accepted are
 bare, Sv39x4 and Sv48x4. Other mode values, and an ``access`` of 3, must not
-be presented. The hgatp root PPN must be 16 KiB aligned.
+be presented with a translation. The hgatp root PPN must be 16 KiB aligned.
 
 Core response
 -------------
@@ -243,7 +244,7 @@ Core response
    * - ``implicit_access``
      - 0
      - The guest-page fault occurred on the implicit access to a VS-stage
-       page-table entry.
+       page-table entry. Zero in every other response.
 
 On a fault ``ppn``, ``size``, ``perm`` and ``pbmt`` are zero. A fence response
 carries its ``id`` and RESP_OK, and every other field is zero.
@@ -317,6 +318,9 @@ eviction as well. Neither has a latency of its own beyond the response bound.
      - 8, one per core
    * - L1 hit, handshake to response valid
      - 2 cycles
+   * - Identity request, or one that fails the address checks, handshake to
+       response valid (no context resolve)
+     - 2 cycles
    * - L1 miss that hits in the L2, handshake to response valid
      - at most 8 cycles
    * - AXI reads of a cold Sv48-over-Sv48x4 walk of a 4K page
@@ -335,12 +339,13 @@ with no walk cache, in which the G-stage walk is repeated for every
 guest-physical address. The reference model counts them.
 
 Response bound
-   A request is answered exactly once. While every core accepts responses
-   and memory answers every read within M cycles of its address handshake,
-   a request is answered within 4 x 24 x (M + 8) + 256 cycles of its
-   handshake, not counting cycles in which any core holds a response back.
-   The bound grows by one walk time of 24 x (M + 8) cycles for every fence
-   that covers the request and takes effect while it is being walked.
+   A request is answered exactly once. While every core accepts responses and
+   memory accepts every read address and returns its data within M cycles of
+   the cycle in which the address is first offered, a request is answered
+   within 4 x 24 x (M + 8) + 256 cycles of its handshake, not counting cycles
+   in which any core holds a response back. The bound grows by one walk time
+   of 24 x (M + 8) cycles for every fence that covers the request and takes
+   effect while it is being walked.
 
 Translation
 -----------
@@ -432,6 +437,13 @@ Fences
 A fence request carries the operands of the instruction unchanged. Its effect
 depends on its form.
 
+A fence uses ``op``, ``id``, ``rs1``, ``rs2``, ``rs1_x0``, ``rs2_x0`` and
+``broadcast``, and the fields named below. Every other field is ignored.
+hfence.vvma takes the current VMID from ``hgatp[57:44]``, whatever its
+``virt`` bit. sfence.vma reads ``virt``, and with ``virt`` set takes the
+current VMID in the same way. hfence.gvma names its VMID in ``rs2[13:0]`` and
+ignores ``rs2[15:14]``, ``virt`` and ``hgatp``.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 12 12 46
@@ -482,15 +494,14 @@ depends on its form.
      - Acts like hfence.vvma on the host's own translations (those made with
        ``virt`` clear).
 
-The current VMID is ``hgatp[57:44]`` of the fence request, whatever its
-``virt`` bit. The page of an hfence.gvma address is ``rs1[47:10]``, and the
-page of a VA fence is ``rs1[49:12]``. A fence acts on every context that
-matches its VMID and ASID, whatever the root PPNs of that context. A removed
-translation is one whose VS leaf contains the fenced page, so a fence on any
-page of a superpage removes all of it. A fence may remove translations
-outside its scope as well (an ASID fence on ASID 0 also kills the contexts of
-its VMID with a bare VS stage, and an address fence can escalate as described
-below). Such translations are walked again.
+The page of an hfence.gvma address is ``rs1[47:10]``, and the page of a VA
+fence is ``rs1[49:12]``. A fence acts on every context that matches its VMID
+and ASID, whatever the root PPNs of that context. A removed translation is one
+whose VS leaf contains the fenced page, so a fence on any page of a superpage
+removes all of it. A fence may remove translations outside its scope as well
+(an ASID fence on ASID 0 also kills the contexts of its VMID with a bare VS
+stage, and an address fence can escalate as described below). Such
+translations are walked again.
 
 Take effect
    A context fence (one with rs1 x0, and every hfence.gvma) handshaken in
@@ -698,6 +709,8 @@ order.
    * - A table change and a translation
      - Either version is allowed until a fence that covers the change takes
        effect (see Table changes).
+   * - A fence and an identity request
+     - The identity answer is never cached, so no fence changes it.
    * - A request with a new context (V, satp or hgatp changed) and earlier
        requests of the old one
      - Every request is translated in the context carried by its own
@@ -790,12 +803,12 @@ inputs must be held low.
 Each link direction carries at most one 96-bit flit per cycle (``valid`` and
 ``flit``) and returns credits in the other direction as one-cycle pulses, one
 bit per message class (bit 0 for the request class, bit 1 for the response
-class). A pulse returns one credit of its class. A sender starts with
-SDN_CREDITS (4) credits per class after reset, spends one for every flit of
-that class and never sends a flit without a credit. A receiver buffers up to
-SDN_CREDITS request-class flits and consumes response-class flits on arrival.
-Flit and credit outputs are registered, so a flit is valid in the cycle after
-the sender decides to send it.
+class). Every cycle in which a credit bit is high returns one credit of its
+class. A sender starts with SDN_CREDITS (4) credits per class after reset,
+spends one for every flit of that class and never sends a flit without a
+credit. A receiver buffers up to SDN_CREDITS request-class flits and consumes
+response-class flits on arrival. Flit and credit outputs are registered, so a
+flit is valid in the cycle after the sender decides to send it.
 
 .. list-table:: Messages
    :header-rows: 1
@@ -957,7 +970,10 @@ Straps
      - 1:0
      - Child k is connected to down-port k.
 
-The straps must be stable whenever ``rst_ni`` is high.
+Exactly one instance of a tree has ``root`` set, and every other instance
+has its up-port linked to a down-port of its parent. ``child_present`` names
+exactly the down-ports that are linked to a child. A tree holds at most eight
+instances. The straps must be stable whenever ``rst_ni`` is high.
 
 Reset
 -----
