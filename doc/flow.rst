@@ -30,10 +30,11 @@ built flat, so its monitors call the testbench classes directly.
 Known issues
 ------------
 
-The test runner reads ``dv/known_issues.txt``. A listed test still runs in
-every ``make test``, and its run counts as known only when every error line it
-prints matches the listed pattern, so any other mismatch, hang or assertion
-still fails.
+The test runner reads ``dv/known_issues.txt``, where a line names a test, a
+seed (or ``*`` for every seed), a regular expression and the reason. A listed
+test still runs in every ``make test``. A failed run counts as known only when
+it reaches its closing ``TEST FAILED`` line and every error line it printed
+matches the expression, so any other mismatch, hang or assertion still fails.
 
 Coverage and mutants
 --------------------
@@ -54,13 +55,33 @@ mutated copy gets three times the limit of a test, since an ``-O0`` model
 simulates about five times slower. A row whose test column names an eqy
 script (M16) runs that proof instead. M04 and M23 run on
 ``dv/unit/ctx evict_pinned``, which kills both in a fraction of the time of
-resolve_evict. The rows in dkt_l1 and the L2 probe unit run on ``dv/tb``,
-because no unit testbench holds those units.
+resolve_evict. The rows in dkt_l1, the L2 probe unit and dkt_l2 itself run on
+``dv/tb``, because no unit testbench holds those units.
 
 CI
 --
 
-``bash .ci/run`` installs what is missing from apt and runs the checks that CI
-runs (lint, elab, test, coverage, formal, mutants). Lint, elab and formal are
-short and run beside make test. Coverage and mutants both take what make test
-leaves behind, so they follow it, and coverage runs beside mutants.
+``bash .ci/run`` installs what is missing from apt and runs the checks of
+every landing (lint, elab, test, formal, mutants, coverage). Lint, elab and
+formal are short and run beside make test. Coverage and mutants both take what
+make test leaves behind, so they follow it, and coverage runs beside mutants.
+It stops with a failure when Verilator, slang, Yosys or SymbiYosys is not on
+PATH, because those are not installed from apt.
+
+Release checks
+--------------
+
+``make synth``, ``make pnr`` and ``make gate`` run the OpenROAD flow of
+``$FLOW_HOME`` with ``syn/config.mk`` as its design configuration, each in its
+own folder below ``BUILD_DIR``, and fail at once when ``FLOW_HOME`` is unset.
+``make synth`` synthesizes dkt_top at full size and times the netlist with
+``syn/sta.tcl``, and ``scripts/synth_report`` prints the figures by unit.
+``make pnr`` lays out the units that ``PNR_UNITS`` names, all of them by
+default, one at a time at the reduced sizes (``DKT_UNIT`` names the module),
+times each routed unit at both corners with ``syn/pnr_sta.tcl``, and runs
+``scripts/pnr_report`` on it. ``make gate`` synthesizes the reduced sizes,
+runs the ``dv/tb`` smoke on the RTL and on the netlist, which
+``dv/gate/split_netlist`` cuts into blocks that Verilator builds as libraries,
+and runs the reset check of ``dv/gate/tb_gate_reset.sv`` in Icarus Verilog.
+``make model`` generates each model of ``dv/rumur`` with rumur, compiles it
+with ``gcc -O2 -mcx16`` and runs it. None of the four is part of CI.
