@@ -1,11 +1,8 @@
 Dickite-TLB results
 ===================
 
-The README gives the headline figures of every target. This document gives
-the secondary tables behind the synthesis, gate-level and layout figures, the
-reduced sizes that the gate-level check and the layout run at, and the
-conditions of the CI timing runs. The test figures are described with their
-tests in the verification plan.
+The headline figures of every target are in the README, and the test figures
+are given with their tests in the verification plan.
 
 Synthesis
 ---------
@@ -98,9 +95,8 @@ one each for dkt_l2, dkt_walk and the walk caches, each in a kept module
 valid on each slice, so a slice copy drives about eight.
 
 Unit runs of the reworked units use the same flow, SDC and timing script
-with ``DESIGN_NAME`` set to the unit. Every port of a unit run carries the
-SDC's delay of 30% of the period, so a path from an input starts 780 ps
-late.
+with ``DKT_UNIT`` naming the unit. Every port of a unit run carries the port
+delays of ``syn/constraint.sdc`` (see Layout).
 
 .. list-table::
    :header-rows: 1
@@ -238,16 +234,17 @@ Layout
 ------
 
 The shootdown tree, the walk pipeline, the L2 banks and the G-TLB do not
-shrink with the reduced sizes, so the reduced block still synthesizes to
-about 317,000 cells, well past the 40,000 or so that route on one machine of 24 GB.
-``make pnr`` therefore lays the reduced design out unit by unit, with dkt_l1
-and dkt_l2 taken by their submodules: ``dkt_l2_bank``, ``dkt_l2_front``,
-``dkt_walk``, ``dkt_sdn``, ``dkt_gtlb``, ``dkt_l1_slice``,
-``dkt_l2_collect``, ``dkt_l2_huge``, ``dkt_l2_probe``, ``dkt_wsched``,
-``dkt_vswc``, ``dkt_scrub``, ``dkt_sdn_relookup`` and ``dkt_ctx``. dkt_ctx is
-the largest of them, at about 49,000 cells with its 32 context entries, and
-runs last. The 2,034 cells of dkt_l2 outside its submodules are timed only by
-``make synth``, and dkt_l1 and dkt_top hold no cells of their own.
+shrink with the reduced sizes, so the reduced block still synthesizes to about
+317,000 cells, well past the 40,000 or so that route on one machine of 24 GB.
+``make pnr`` therefore lays the reduced design out unit by unit, and takes
+dkt_l1 and dkt_l2 by their submodules. The units, in the order of the run, are
+``dkt_l2_bank``, ``dkt_l2_front``, ``dkt_walk``, ``dkt_sdn``, ``dkt_gtlb``,
+``dkt_l1_slice``, ``dkt_l2_collect``, ``dkt_l2_huge``, ``dkt_l2_probe``,
+``dkt_wsched``, ``dkt_vswc``, ``dkt_scrub``, ``dkt_sdn_relookup`` and
+``dkt_ctx``. dkt_ctx is the largest of them, at about 49,000 cells with its 32
+context entries, and runs last. The 2,034 cells of dkt_l2 outside its
+submodules are timed only by ``make synth``, and dkt_l1 and dkt_top hold no
+cells of their own.
 
 Every unit is laid out from ``syn/config.mk`` (``DKT_UNIT`` names the module)
 and ``syn/constraint.sdc``, which gives every input and output port a maximum
