@@ -12,8 +12,8 @@ which drives the context tables, and the context tables advance epochs, kill
 flop arrays, issue address probes and poison walkers. A background scrubber
 reclaims entries whose epoch has gone stale.
 
-The block runs on one clock (``clk_i``, 2.6 ns on ASAP7 at the slow corner)
-with one active-low asynchronous reset (``rst_ni``).
+The block runs on one clock (``clk_i``) with one active-low asynchronous reset
+(``rst_ni``). The clock period is given under Budgets.
 
 Units
 -----
@@ -25,16 +25,15 @@ Units
      - Contents
    * - dkt_l1
      - Eight slices, each with its core port, two current-context registers
-       selected by V, a 64-entry fully associative array in flops, eight miss
-       slots with result registers and no-fill bits, and the response merge.
+       selected by V, a fully associative array, eight miss slots with result
+       registers and no-fill bits, and the response merge.
    * - dkt_l2
-     - Four banks of 128 sets by 8 ways on single-port SRAM, the 32-entry 1G
-       array in flops, the slice-to-bank crossbar, per-bank arbitration of
+     - Four banks on single-port SRAM, the 1G array, the slice-to-bank
+       crossbar, per-bank arbitration of
        probe, fill, lookup and scrub, and the lookup collector that joins the
        probes of one lookup and emits its hit or miss.
    * - dkt_ctx
-     - VMID table (64) and context table (128) as CAMs in flops, epoch
-       registers with used bits, floors and sweep snapshots, size-present and
+     - VMID table and context table as CAMs in flops, epoch registers with used bits, floors and sweep snapshots, size-present and
        split bits, pinning, allocation and eviction, and the fence match that
        drives kills and probes.
    * - dkt_wsched
@@ -47,9 +46,8 @@ Units
      - PTE checks, permission checks and fault classification, as functions
        in dkt_pte_pkg, used by dkt_walk and dkt_l1.
    * - dkt_vswc, dkt_gtlb
-     - VS walk cache (64 entries in flops), G-stage TLB (128 sets by 4 ways on
-       single-port SRAM) and G walk cache (32 entries in flops). Both walk
-       caches keep their entries in dkt_wc_array, which holds the valid bits,
+     - VS walk cache, G-stage TLB on single-port SRAM and G walk cache. Both
+       walk caches keep their entries in dkt_wc_array, which holds the valid bits,
        applies clears, places fills and picks the deepest matching level.
    * - dkt_scrub
      - Sweep sequencing over the L2 banks and the G-TLB, snapshot and floor
@@ -109,11 +107,8 @@ L2 lookup (dkt_l1 to dkt_l2)
    the entry and the epochs it was checked against, at most one per slice per
    cycle. A lookup that misses is not answered to the slice and leaves the L2
    on a miss lane. ``force_walk`` skips the banks and goes straight to a miss
-   lane (G-stage permission replay). The slice registers the request at the
-   end of cycle 2 of the core request. At zero contention the handshake is in
-   cycle 3 and the response pulse two cycles later, in cycle 5. The slice
-   registers it at the end of cycle 5, checks it in cycle 6 and answers the
-   core in cycle 7.
+   lane (G-stage permission replay). Its cycles at zero contention are given
+   under Lookup pipeline.
 
 Misses (dkt_l2 to dkt_wsched)
    Four lanes, each a handshake. A lane whose miss is not taken keeps it and
@@ -145,22 +140,14 @@ Commits (dkt_walk to dkt_l2, dkt_vswc, dkt_gtlb)
    Only a fill that is still offered in the next cycle must keep its payload.
    The L2 fill register stores the fill's bank and 1G flag when it accepts
    the fill, so ``fill_ready`` and the fill note follow flops and the banks'
-   idle bits, not the bank hash. The note ends in the used and size-present
-   bits of dkt_ctx and takes no part in the floor check of its cycle, so the
-   kill starts from registers of dkt_ctx. The walk
-   caches compare a lookup with every valid entry, including those that the
-   kill or probe of that cycle clears, and the kill and probe then only gate
-   the hit at the response register. Every match belongs to the lookup's own
-   context (its VMID in the G walk cache), so a kill clears all matches or
-   none, and a probe that clears the deepest match clears every shallower
-   one, because the level masks are nested. The answer is the same as if
-   the cleared entries had been left out of the compare.
+   idle bits, not the bank hash.
 
 Fill notes (dkt_l2, dkt_gtlb to dkt_ctx)
    A fill accepted by an SRAM array sets the size-present bit and the used
    bit of the epochs it carries at the closing edge of the cycle in which it
    is accepted. The floor check reads the used bits as registered, so a note
-   counts for fences whose second stage comes after it.
+   counts only for fences whose second stage comes after it (see Fence
+   pipeline).
 
 Fences (dkt_l1 to dkt_sdn to dkt_ctx)
    A slice offers a fence to dkt_sdn, which grants at most one per cycle
@@ -197,6 +184,14 @@ Kill and probe (dkt_ctx to the arrays and walkers)
    formed from the second-stage registers in a module of its own
    (dkt_ctx_kill), which synthesis keeps, and dkt_sdn reads the valid bit of
    the dkt_l2 copy.
+
+   The walk caches compare a lookup with every valid entry, including those
+   that the kill or probe of that cycle clears, and the kill and probe then
+   only gate the hit at the response register. Every match belongs to the
+   lookup's own context (its VMID in the G walk cache), so a kill clears all
+   matches or none, and a probe that clears the deepest match clears every
+   shallower one, because the level masks are nested. The answer is the same
+   as if the cleared entries had been left out of the compare.
 
 Scrub (dkt_scrub to dkt_l2, dkt_gtlb, dkt_ctx)
    dkt_scrub pulses ``sweep_start`` (dkt_ctx copies every epoch into its
@@ -320,8 +315,8 @@ Fence pipeline
    * - t+3
      - First lookup compare that sees the fence. SRAM probes start.
 
-A blocked fence is parked in dkt_sdn and retried 16 cycles later, ahead of
-nothing but in rotation with the slices. A fill note that arrives in t+2 sets
+A blocked fence is parked in dkt_sdn and retried 16 cycles later, in rotation
+with the slices and the tree. A fill note that arrives in t+2 sets
 its used bit at the closing edge of t+2 and does not take part in the floor
 check of t+2, which keeps the walk commit, the L2 fill register and the note
 compare off the kill path. The fill itself never reaches the array, because
