@@ -4,10 +4,8 @@ Design review
 The architecture was reviewed before any RTL was written, by working concrete
 cases through it: operations that meet on the same state, full queues, errors
 and resets in mid-operation, and the budgets. A second reading of the plan
-added the cases R1 to R6. Each row gives the failing case as it stood in the
-plan, its severity, the fix now in the design, and the test or run that shows
-that the case no longer fails. A row whose test does not exist yet, or does
-not pass, says so in the last column.
+added the cases R1 to R6. The failing case is given as it stood in the plan,
+and the fix as it is now in the design.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +23,10 @@ not pass, says so in the last column.
      - high
      - No-fill bit per miss slot, set by any fence covering the slot while it
        is outstanding. A clear wins over a refill on the same edge.
-     - Fix in the RTL (L1 no-fill bits and re-lookup of covered slots). dv/tb fence_sweep sweeps both fence kinds over an L2-hit refill and a walk-result delivery and finds no stale answer. In its early L2-hit passes the fence removes the page before the hit reaches the slice, so those accesses walk.
+     - dv/tb fence_sweep passes. It sweeps both fence kinds over an L2-hit
+       refill and a walk-result delivery and finds no stale answer. In its
+       early L2-hit passes the fence removes the page before the hit reaches
+       the slice, so those accesses walk.
    * - 2
      - 512 hfence.gvma gpa fences on one VMID exhaust the 8-bit epoch window
        and stall the whole fence unit, so other VMs miss their bounds.
@@ -34,14 +35,18 @@ not pass, says so in the last column.
        with its current value reached an SRAM array. Only the fence on an
        exhausted register stalls. The scrubber sweeps the banks and the G-TLB
        in parallel and turns urgent at half window.
-     - dv/unit/ctx burst512 and starved pass. dv/tb fence_burst measures every fence of a 512-fence burst on one VMID at 2 cycles, with L2 traffic on four cores and another VMID's fences in between. dv/tb epoch_wrap wraps the VS epoch four times (and the G epoch once on seed 2) under lookup traffic on every core, with every bound met and no fence blocked on a floor.
+     - dv/unit/ctx burst512 and starved pass. dv/tb fence_burst passes with
+       every fence of the burst within its bound, with L2 traffic on four
+       cores and another VMID's fences in between. dv/tb epoch_wrap passes
+       with epochs wrapping under lookup traffic on every core and no fence
+       blocked on a floor.
    * - 3
      - All three native sizes present and their bank bits equal, so the three
        probes share a bank and the hit answers in cycle 9.
      - high
      - Fixed bank permutation: 2M bank from a hash, 64K bank the 2M bank XOR
        {VA[16], 1}, 4K bank the 64K or 2M bank XOR 2 by VA[12].
-     - dv/tb l2_hit_latency passes (7 cycles at every size).
+     - dv/tb l2_hit_latency passes at every page size.
    * - 4
      - Resolve, two CAMs in series, epoch increment, floor compare and the
        flash clear in one cycle come to about 3.8 ns against 2.6 ns.
@@ -49,14 +54,19 @@ not pass, says so in the last column.
      - Tables keyed by raw values, both CAMs searched in parallel in t+1 with
        registered match lines, precomputed next epochs loaded in t+2. A slice
        takes a fence only with the fence unit's grant.
-     - Fix in the RTL. dv/unit/ctx fence_kinds checks status and masks at exactly t+2. dv/tb fence_take_effect and fence_all_cores measure 2 cycles. Synthesis of dkt_ctx alone through syn/config.mk (the flow and timing script of make synth with DKT_UNIT=dkt_ctx), with the SDC port delays on the unit's ports, puts the kill outputs at +538.2 ps, on a path from the split note through the floor check, and the unit's worst path (the walker context read) at +412.6 ps. The whole block has not been timed with this change.
+     - dv/unit/ctx fence_kinds checks status and masks at exactly t+2, and
+       dv/tb fence_take_effect and fence_all_cores pass. A unit run of
+       dkt_ctx with the flow and timing script of make synth meets 2.6 ns on
+       the kill outputs (``doc/results.rst``). The whole block has not been
+       timed with this change.
    * - 5
      - A broadcast fence from a leaf instance took effect locally only after
        its round trip through the root.
      - high
      - The origin applies its broadcast fence at once. The apply that comes
        back only counts toward its ack.
-     - Built: the origin applies its own broadcast at once and only counts the apply that returns. dv/unit/sdn passes on a four-instance tree. The top-level measurement is dv/tree bcast_local_effect, which passes with 2 cycles at leaf, middle and root.
+     - dv/unit/sdn passes on a four-instance tree, and dv/tree
+       bcast_local_effect passes at a leaf, the middle node and the root.
    * - 6
      - A VS 2M leaf over G 4K pages is fenced at its base. Probes at the 4K
        combined size leave the other 4K entries of the 2M page live.
@@ -64,7 +74,7 @@ not pass, says so in the last column.
      - Combined entries record their VS leaf size and flop arrays probe at
        it. An L2 fill of a split entry sets a split bit, and an address fence
        that meets it is escalated to an epoch advance.
-     - Fix in the RTL (VS leaf size in entries, split bits). dv/unit/ctx split and dv/tb fence_split pass.
+     - dv/unit/ctx split and dv/tb fence_split pass.
    * - 7
      - A poisoned walk went on reading tables after its fence retired and
        returned a mix of old and new table contents.
@@ -72,14 +82,18 @@ not pass, says so in the last column.
      - Poison restarts the walk from the root after its outstanding read is
        drained. Only a walk poisoned after its last read answers, and it
        fills nothing.
-     - dv/unit/walk poison and restart pass (restart at every step, cold and warm caches, read outstanding and answered). dv/tb fence_poison passes with the old leaf table reused after each fence, and dv/tb fence_random changes tables between fences.
+     - dv/unit/walk poison and restart pass (restart at every step, cold and
+       warm caches, read outstanding and answered). dv/tb fence_poison passes
+       with the old leaf table reused after each fence, and dv/tb
+       fence_random changes tables between fences.
    * - 8
      - A loop of address fences keeps two banks busy with probes, so fills and
        lookups to them never win.
      - medium
      - Age guard in bank arbitration: a fill or lookup that waited 8 cycles
        takes the next bank cycle.
-     - Fix in the RTL (L2 age guard). dv/tb fence_stream passes (worst lookup 274 cycles against the bound of 9,472), and dv/unit/wc bank_urgent checks a fill against a probe stream at bank level.
+     - dv/tb fence_stream passes within the response bound, and dv/unit/wc
+       bank_urgent checks a fill against a probe stream at bank level.
    * - 9
      - Four misses to one page on consecutive cycles send four L2 lookups and
        leave the page in several L1 entries.
@@ -87,33 +101,41 @@ not pass, says so in the last column.
      - A miss on the page of an outstanding slot is a secondary with no L2
        lookup. A refill is dropped when the page is present. One-hot hit
        assertion.
-     - Fix in the RTL and the one-hot assertion runs in every top-level test. dv/tb same_page passes: a burst of four to eight misses to one page on consecutive cycles makes exactly one L2 lookup and one walk's reads, and the same burst again hits in the L1.
+     - The one-hot assertion runs in every top-level test. dv/tb same_page
+       passes. A burst of four to eight misses to one page on consecutive
+       cycles makes exactly one L2 lookup and one walk's reads, and the same
+       burst again hits in the L1.
    * - 10
      - A copy loop alternating V=1 and V=0 accesses resolves its context on
        every request.
      - medium
      - Two current-context registers per slice, selected by V.
-     - dv/tb l1_hit_rate passes (8.00 lookups per cycle with V alternating).
+     - dv/tb l1_hit_rate passes with V alternating on every core.
    * - R1
      - An address fence for the base of a 2M page misses a slot whose L2 hit
        on an inner 4K page is in flight, so the old 2M entry enters the L1.
      - high
      - An address fence sets the no-fill bit of every outstanding slot of the
        fenced contexts, whatever its address.
-     - Fix in the RTL (L1 slots). dv/tb fence_corners (2M refill part) passes.
+     - dv/tb fence_corners passes, its 2M refill part included.
    * - R2
      - A request made after a context fence merges into a miss slot that
        still returns the old translation.
      - high
-     - A slot with its no-fill bit set accepts no secondaries.
-     - Fix in the RTL (L1 slots, and lookups keyed by rs1[49:12] like the fence page). dv/tb fence_corners passes, late-merge part included.
+     - A slot with its no-fill bit set accepts no secondaries. Lookups are
+       keyed by rs1[49:12], the bits of the fence page.
+     - dv/tb fence_corners passes, its late-merge part included.
    * - R3
      - A remote instance acks a broadcast fence while a covered old result is
        still waiting for its core, which accepts it after the fence retired.
      - high
      - Before an instance acks, covered results not yet presented are looked
-       up again, and covered responses already valid must be accepted.
-     - Built: a slot covered by a fence drops a result not yet on its port and looks it up again, and a fence completes only after every slice has drained the responses formed before it. dv/unit/sdn checks the drain count, dv/tb fence tests pass with it in place. The remote case is dv/tree bcast_covered_response, which passes.
+       up again, and covered responses already valid must be accepted. A
+       fence completes only after every slice has drained the responses
+       formed before it.
+     - dv/unit/sdn checks the drain count, and the dv/tb fence tests pass
+       with the drain in place. dv/tree bcast_covered_response passes on the
+       remote case.
    * - R4
      - Two harts use ASID 0 with different page tables and share
        translations, because the context key had no root.
@@ -127,11 +149,16 @@ not pass, says so in the last column.
      - high
      - G-TLB and G walk-cache lookups of the fenced VMID are held from the
        epoch advance until the probe has finished.
-     - dv/unit/wc probe_hold passes. dv/tb fence_corners (remapped leaf table part) passes that part.
+     - dv/unit/wc probe_hold passes, and dv/tb fence_corners passes its
+       remapped leaf table part.
    * - R6
      - One core fencing every 500 cycles keeps restarting another core's
        960-cycle walk, which never answers.
      - medium
-     - After a set number of restarts of one walk, covering fences are held
-       at the core ports until that walk ends.
-     - Built: dkt_walk raises a hold after two restarts of one walk, dkt_sdn_relookup after two fence relookups of one miss slot, and every instance holds new fences at its core ports while any hold is up (SDN_MSG_HOLD on the tree). The walker count alone let a miss slot drop the clean result of the held walk and start a new walk with a zero count. dv/unit/walk restart_limit, dv/unit/sdn hold and relookup, and dv/tree restart_limit pass.
+     - dkt_walk raises a hold after RESTART_LIMIT restarts of one walk, and
+       dkt_sdn_relookup after RESTART_LIMIT fence relookups of one miss slot,
+       because a walker count alone let a miss slot drop the clean result of
+       the held walk and start a new walk with a zero count. Every instance
+       holds new fences at its core ports while any hold in the tree is up.
+     - dv/unit/walk restart_limit, dv/unit/sdn hold and relookup, and dv/tree
+       restart_limit pass.
