@@ -141,19 +141,19 @@ The hold model leaves out the fences themselves, which go on whatever the hold, 
 Rules
 -----
 
-Each rule below holds in both models as they stand. Removing any of the rules marked with a failing case in the next section makes the named check fail.
+Each rule below holds in the models as they stand, and the RTL keeps it unless the rule says otherwise. Removing any of the rules marked with a failing case in the next section makes the named check fail.
 
 1. An address fence sets the no-fill bit of every outstanding miss slot of the fenced VMID (and ASID when given), whatever the slot's address.
 2. A miss slot whose no-fill bit is set accepts no secondary request. A later request for the page takes its own slot, or waits for one.
 3. Before an instance acks a broadcast fence (or, at the root, completes it), every covered miss slot whose result has not reached the core port is marked to be looked up again, and a covered response already valid on a core port must have been accepted. A marked slot discards the result when it arrives and looks up again from the L2. The relookup clears the no-fill bit, because it starts after every fence that set it.
 4. A core must keep accepting translation responses while its own broadcast fence is outstanding, because rule 3 makes the ack wait for that acceptance.
 5. After ``RESTART_LIMIT`` restarts of one walk, or ``RESTART_LIMIT`` relookups of one miss slot under rule 3, new fences of that VMID are held at the core ports of all instances until the walk ends or the slot is answered. Fences already accepted still proceed, so a walk restarts at most ``RESTART_LIMIT`` plus the number of broadcast fences already accepted elsewhere (one in the model).
-6. The used bit is set when the commit issues a fill that carries the current epoch, not when the fill reaches the SRAM.
+6. The used bit is set when the commit issues a fill that carries the current epoch, not when the fill reaches the SRAM. In the RTL the fill note is made when the L2 fill register or the G-TLB port accepts the fill, which is still before the SRAM write.
 7. An address fence that takes effect drops every fill still queued for a covered bank.
-8. The advance decision of a context fence is taken on the load edge of t+2 from the used bit of that cycle, including a fill that a walker commit issues on the same edge. The next value itself can be computed in t+1.
+8. The advance decision of a context fence is taken on the load edge of t+2 from the used bit of that cycle, including a fill that a walker commit issues on the same edge. The next value itself can be computed in t+1. The RTL closes the same hole in another way, to keep the fill path off the kill. Its floor check reads the used bits as registered, so a note of t+2 counts only for later fences, and the L2 fill register and the G-TLB drop a fill accepted in the cycle of a kill that names its context (architecture, Fence pipeline).
 9. An address fence is handshaken only when it can take a probe-queue credit. The credit is held from the handshake until the probe has had its bank cycle, and a fence without a credit waits at the grant.
 10. A clear wins over an L1 refill on the same edge.
-11. A stalled fence waits in a park entry of its epoch register and re-enters through the grant, ahead of the slices and the tree, once a sweep that started after it stalled has ended. Another fence on the same register that would also stall joins the same entry. Fences on other registers and address fences go on.
+11. A stalled fence waits in a park entry of its epoch register and re-enters through the grant, ahead of the slices and the tree, once a sweep that started after it stalled has ended. Another fence on the same register that would also stall joins the same entry. Fences on other registers and address fences go on. The RTL instead retries a parked fence every 16 cycles in rotation with the slices and the tree, and the retry is blocked again until the sweep has ended.
 12. When a fill and a scrub invalidation reach the same set on the same edge, the fill wins.
 13. A walker that starts in the load cycle of a fence records the old epoch and is not poisoned by it. Its fill is dropped at the bank if the epoch advanced, which costs a refill and nothing else.
 14. The message model takes the fence hold of rule 5 as reaching every instance at once. dkt_sdn carries it across the tree as hold messages in the response class (rule 20) and holds every new core fence, not only those of the walk's VMID, which the message model allows because fewer fences are accepted.
@@ -167,7 +167,7 @@ Each rule below holds in both models as they stand. Removing any of the rules ma
 Failing cases and directed tests
 --------------------------------
 
-Each case below is the shortest trace that the checker reports when the rule is taken out of the model. Each becomes a directed test in the top-level testbench (``dkt_fence_msgs``) or the dkt_sdn unit testbench (``dkt_fence_pipe``).
+Each case below is the shortest trace that the checker reports when the rule is taken out of the model. The last column gives the directed test that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -180,51 +180,51 @@ Each case below is the shortest trace that the checker reports when the rule is 
    * - 1
      - Big pages. Core misses page 1 and the walk commits. A local hfence.vvma for page 0 takes effect. The result is presented and the big entry is written into the L1.
      - no live entry from before a fence
-     - VS 2M leaf, L2 entry present, no split bit. Core 0 misses at GVA 0x201000, and hfence.vvma 0x200000 is swept over every cycle of the L2-hit return. The next access to 0x200000 and 0x201000 must miss the L1 and look up the L2 again.
+     - VS 2M leaf, L2 entry present, no split bit. Core 0 misses at GVA 0x201000, and hfence.vvma 0x200000 is swept over every cycle of the L2-hit return. The next access to 0x200000 and 0x201000 must miss the L1 and look up the L2 again. The case is covered by dv/tb fence_corners (2M refill part).
    * - 2
      - Miss walks to its last read and commits. A context fence takes effect. A second request for the page merges into the slot and is answered with the old result.
      - request after a fence answered from before it
-     - Core 0 misses page P, the walk is held after its last PTE read, core 0 issues sfence.vma, and requests P again two cycles after the fence handshake. The second request must take its own miss slot and its own L2 lookup, and return the remapped translation.
+     - Core 0 misses page P, the walk is held after its last PTE read, core 0 issues sfence.vma, and requests P again two cycles after the fence handshake. The second request must take its own miss slot and its own L2 lookup, and return the remapped translation. The case is covered by dv/tb fence_corners (late-merge part).
    * - 3
      - The walk commits a result. A broadcast fence that remaps the page takes effect. The old result is presented, the fence retires, and the core accepts a freed page.
      - core took a freed translation
-     - Four instances. A remote slot holds a result for P with the response not yet valid. A broadcast fence for P is issued, the page is remapped, and the old page is rewritten after the done. The remote response must carry the new host page.
+     - Four instances. A remote slot holds a result for P with the response not yet valid. A broadcast fence for P is issued, the page is remapped, and the old page is rewritten after the done. The remote response must carry the new host page. The case is covered by dv/tree bcast_fill_race.
    * - 3
      - The old result is already valid on the port when a remapping broadcast fence takes effect. The fence retires and the core then accepts the freed page.
      - core took a freed translation
-     - Remote core ready held low with an old response valid. A broadcast fence for that page must not complete (no ack from that instance) until ready rises, and it completes within 64 cycles after it.
+     - Remote core ready held low with an old response valid. A broadcast fence for that page must not complete (no ack from that instance) until ready rises, and it completes within 64 cycles after it. The case is covered by dv/tree bcast_covered_response.
    * - 4
      - The core holds its response ready low until its own broadcast fence is done. An old response waits on its port with the port hold set. The ack never leaves and nothing can fire.
      - deadlock
-     - Interface check. Core holds ready low while its own broadcast fence is outstanding. An assertion in the testbench flags this as a core protocol violation, and the fence completes once ready rises.
+     - No test, because the rule binds the core. The interface requires that a core keep accepting translation responses while its own fence is outstanding. No testbench check flags a core that breaks it. dv/tree bcast_covered_response shows that a fence held back by a response waiting on a port completes once ready rises.
    * - 5
      - A miss walks. Local context fences land between its PTE reads, and each one poisons and restarts it.
      - walk restarts bounded
-     - One core's cold walk with 40-cycle memory, another core issuing sfence.vma x0, x0 every 30 cycles. After ``RESTART_LIMIT`` restarts the fences must be held at the core ports, and the miss must be answered within the response bound.
+     - One core's cold walk with 40-cycle memory, another core issuing sfence.vma x0, x0 every 30 cycles. After ``RESTART_LIMIT`` restarts the fences must be held at the core ports, and the miss must be answered within the response bound. The case is covered by dv/tree restart_limit and dv/unit/walk restart_limit.
    * - 5
      - A slot hits in the L2 repeatedly. Broadcast address fences from both instances arrive before each result is presented, and each one sends the slot back for another lookup.
      - relookups bounded
-     - Two instances issue back-to-back broadcast hfence.vvma for a page that a third core keeps missing. After ``RESTART_LIMIT`` relookups the fences must be held, and the miss must be answered within the response bound.
+     - Two instances issue back-to-back broadcast hfence.vvma for a page that a third core keeps missing. After ``RESTART_LIMIT`` relookups the fences must be held, and the miss must be answered within the response bound. The case is covered by dv/tree restart_limit and dv/unit/sdn relookup.
    * - 6
      - The walk commits with the used bit still clear (set only at the SRAM write). A context fence skips the advance, and the queued fill is written with the old epoch.
      - fill written after a covering fence
-     - Empty L2, first walk of a fresh context commits, sfence.vma x0, asid handshaken in the commit cycle and in each of the next 4 cycles. Every later lookup of the page must walk again.
+     - Empty L2, first walk of a fresh context commits, sfence.vma x0, asid handshaken in the commit cycle and in each of the next 4 cycles. Every later lookup of the page must walk again. The case is covered by dv/tb fence_fill_race and fence_fill_wait.
    * - 7
      - The walk commits. A local hfence.vvma for the page takes effect while the fill is queued. The fill is written.
      - fill written after a covering fence
-     - Bank kept busy with probes so that a commit waits, then hfence.vvma for that page. The page must be absent from the L2 afterwards.
+     - Bank kept busy with probes so that a commit waits, then hfence.vvma for that page. The page must be absent from the L2 afterwards. The case is covered by dv/tb fence_fill_wait.
    * - 8
      - Fence and walk start in cycle t, the last PTE read returns in t+1 and the commit lands on the load edge of t+2. The CAM stage had seen the used bit clear, so the epoch does not advance, and the fill is written in t+3.
      - fill from before a covering fence written live
-     - dkt_sdn unit test: for d from -3 to +3, a walker commit d cycles after a context fence handshake on a register whose used bit is clear. The epoch must advance whenever the commit lands before the load edge, and the later lookup must miss.
+     - A context fence on a register whose used bit is clear, handshaken in every cycle around the commit of the only fill that carries its epoch. The next access must read the leaf again (dv/tb fence_fill_race). A fill note in the second cycle of a fence must count only for later fences (dv/unit/ctx used_skip).
    * - 9
      - Address fences every cycle while a fill and a lookup each take an aged bank cycle. The probe queue is full when the next probe arrives.
      - probe queue overflow
-     - Address fences every cycle from all slices on one bank with lookup and fill traffic to it. The grant must stop while no probe credit is free, no probe is lost, and every fence takes effect within 2 cycles of its own handshake.
+     - Address fences every cycle from all slices on one bank with lookup and fill traffic to it. The grant must stop while no probe credit is free, no probe is lost, and every fence takes effect within 2 cycles of its own handshake. The case is covered by dv/tb fence_probe_guard and fence_stream.
    * - 10
      - A lookup's response and L1 refill fall on the load edge of a context fence handshaken two cycles earlier. The refill is written after the clear.
      - no killed entry in the L1
-     - Fence handshake swept across every cycle of an L1-miss, L2-hit refill. A lookup two cycles after each fence must not hit the L1.
+     - Fence handshake swept across every cycle of an L1-miss, L2-hit refill. A lookup two cycles after each fence must not hit the L1. The case is covered by dv/tb fence_sweep.
    * - 15
      - Tree model. Instance 1 holds a response when the root's broadcast fence takes effect there, its slice answers the drain at once, the ack goes up and the root answers its core while the response is still on the port.
      - no stale response after its fence is answered
