@@ -47,8 +47,9 @@ Units
        in dkt_pte_pkg, used by dkt_walk and dkt_l1.
    * - dkt_vswc, dkt_gtlb
      - VS walk cache, G-stage TLB on single-port SRAM and G walk cache. Both
-       walk caches keep their entries in dkt_wc_array, which holds the valid bits,
-       applies clears, places fills and picks the deepest matching level.
+       walk caches keep their entries in dkt_wc_array, which holds the valid
+       bits, applies clears, places fills and picks the deepest matching
+       level.
    * - dkt_scrub
      - Sweep sequencing over the L2 banks and the G-TLB, snapshot and floor
        update.

@@ -607,9 +607,9 @@ Fence admission
 
 The fence unit takes at most one fence per cycle. It grants in rotation
 among the eight cores, the retry of a parked fence and the applies from the
-tree, so a fence that stays eligible is taken after at most nine others. A core fence
-is eligible only while every condition below holds. Fences already taken,
-applies of broadcast fences and their acks go on regardless.
+tree, so a fence that stays eligible is taken after at most nine others. A
+core fence is eligible only while every condition below holds. Fences already
+taken, applies of broadcast fences and their acks go on regardless.
 
 .. list-table::
    :header-rows: 1
