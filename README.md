@@ -65,7 +65,7 @@ by a shootdown tree. The ports, encodings and ordering rules are specified in
 
 What is not yet done or not yet measured is listed under known issues below.
 
-## Layout
+## Folders
 
 | Folder | Contents |
 |---|---|
