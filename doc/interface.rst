@@ -255,7 +255,8 @@ Encodings
 The header ``include/dkt_regs.h`` gives every value below, the response
 permission bits, the flit field positions, the credit bits and the strap
 positions as ``DKT_`` macros.
-``dv/unit/regs`` checks each of them against ``dkt_pkg`` in both directions.
+``dv/unit/regs`` checks each of them against ``dkt_pkg`` in both directions,
+and fails on any macro of the header that it does not check.
 
 .. list-table::
    :header-rows: 1
