@@ -44,32 +44,32 @@ module dkt_ctx_resolve
   logic take;
 
   // search stage
-  logic m_valid_q;
-  logic [CORE_W-1:0] m_slice_q;
-  ctx_key_t m_key_q;
-  logic m_advance;
-  vmid_key_t m_vmid_key;
-  ctx_raw_key_t m_ctx_key;
-  logic [VMID_ENTRIES-1:0] m_vmid_match;
-  logic [VMID_IDX_W-1:0] m_vmid_idx;
-  logic m_vmid_hit;
-  logic [CTX_ENTRIES-1:0] m_ctx_raw;
+  logic search_valid_q;
+  logic [CORE_W-1:0] search_slice_q;
+  ctx_key_t search_key_q;
+  logic search_advance;
+  vmid_key_t search_vmid_key;
+  ctx_raw_key_t search_ctx_key;
+  logic [VMID_ENTRIES-1:0] search_vmid_match;
+  logic [VMID_IDX_W-1:0] search_vmid_idx;
+  logic search_vmid_hit;
+  logic [CTX_ENTRIES-1:0] search_ctx_match;
 
   // resolve stage
-  resolve_state_e r_state_d;
-  resolve_state_e r_state_q;
-  logic [CORE_W-1:0] r_slice_q;
-  ctx_key_t r_key_q;
-  logic r_vmid_hit_q;
-  logic [VMID_IDX_W-1:0] r_vmid_idx_d;
-  logic [VMID_IDX_W-1:0] r_vmid_idx_q;
-  logic r_vmid_new_d;
-  logic r_vmid_new_q;
-  logic [CTX_IDX_W-1:0] r_ctx_idx_d;
-  logic [CTX_IDX_W-1:0] r_ctx_idx_q;
-  logic [CTX_ENTRIES-1:0] r_ctx_raw_q;
-  vmid_key_t r_vmid_key;
-  ctx_raw_key_t r_ctx_key;
+  resolve_state_e state_d;
+  resolve_state_e state_q;
+  logic [CORE_W-1:0] slice_q;
+  ctx_key_t key_q;
+  logic vmid_hit_q;
+  logic [VMID_IDX_W-1:0] vmid_idx_d;
+  logic [VMID_IDX_W-1:0] vmid_idx_q;
+  logic vmid_new_d;
+  logic vmid_new_q;
+  logic [CTX_IDX_W-1:0] ctx_idx_d;
+  logic [CTX_IDX_W-1:0] ctx_idx_q;
+  logic [CTX_ENTRIES-1:0] ctx_match_q;
+  vmid_key_t write_vmid_key;
+  ctx_raw_key_t write_ctx_key;
   logic [CTX_ENTRIES-1:0] ctx_hit_vec;
   logic [CTX_IDX_W-1:0] ctx_hit_idx;
   logic ctx_hit;
@@ -95,7 +95,7 @@ module dkt_ctx_resolve
 
   // Only the index of each selection is used.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [VMID_ENTRIES-1:0] m_vmid_grant;
+  logic [VMID_ENTRIES-1:0] search_vmid_grant;
   logic [CTX_ENTRIES-1:0] ctx_hit_grant;
   logic [VMID_ENTRIES-1:0] vmid_free_grant;
   logic [CTX_ENTRIES-1:0] ctx_free_grant;
@@ -122,52 +122,54 @@ module dkt_ctx_resolve
     .found_o  (grant_found)
   );
 
-  assign accept = !m_valid_q || m_advance;
+  assign accept = !search_valid_q || search_advance;
   assign take = grant_found && accept;
   assign resolve_ready_o = rst_ni && accept ? grant : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      m_valid_q <= 1'b0;
+      search_valid_q <= 1'b0;
     end else if (take) begin
-      m_valid_q <= 1'b1;
-    end else if (m_advance) begin
-      m_valid_q <= 1'b0;
+      search_valid_q <= 1'b1;
+    end else if (search_advance) begin
+      search_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      m_slice_q <= grant_idx;
-      m_key_q   <= resolve_key_i[grant_idx];
+      search_slice_q <= grant_idx;
+      search_key_q   <= resolve_key_i[grant_idx];
     end
   end
 
   // cam search
-  assign m_vmid_key = vmid_key_of(m_key_q.virt, m_key_q.vs_atp, m_key_q.g_atp);
-  assign m_ctx_key  = ctx_raw_key_of(m_key_q.virt, m_key_q.vs_atp, m_key_q.g_atp);
+  assign search_vmid_key = vmid_key_of(search_key_q.virt, search_key_q.vs_atp, search_key_q.g_atp);
+  assign search_ctx_key = ctx_raw_key_of(
+      search_key_q.virt, search_key_q.vs_atp, search_key_q.g_atp
+  );
 
   for (genvar entry = 0; entry < VMID_ENTRIES; entry++) begin : g_vmid_search
-    assign m_vmid_match[entry] = vmid_valid_i[entry] && vmid_key_i[entry] == m_vmid_key;
+    assign search_vmid_match[entry] = vmid_valid_i[entry] && vmid_key_i[entry] == search_vmid_key;
   end
 
   for (genvar entry = 0; entry < CTX_ENTRIES; entry++) begin : g_ctx_search
-    assign m_ctx_raw[entry] = ctx_valid_i[entry] && ctx_entry_i[entry].key == m_ctx_key;
+    assign search_ctx_match[entry] = ctx_valid_i[entry] && ctx_entry_i[entry].key == search_ctx_key;
   end
 
   dkt_find_first #(
     .WIDTH(VMID_ENTRIES)
   ) u_vmid_hit (
-    .req_i  (m_vmid_match),
-    .grant_o(m_vmid_grant),
-    .index_o(m_vmid_idx),
-    .found_o(m_vmid_hit)
+    .req_i  (search_vmid_match),
+    .grant_o(search_vmid_grant),
+    .index_o(search_vmid_idx),
+    .found_o(search_vmid_hit)
   );
 
   // context hit under the vmid entry found by the search
   for (genvar entry = 0; entry < CTX_ENTRIES; entry++) begin : g_ctx_hit
-    assign ctx_hit_vec[entry] = r_vmid_hit_q && r_ctx_raw_q[entry]
-                             && ctx_entry_i[entry].vmid_idx == r_vmid_idx_q;
+    assign ctx_hit_vec[entry] = vmid_hit_q && ctx_match_q[entry]
+                             && ctx_entry_i[entry].vmid_idx == vmid_idx_q;
   end
 
   dkt_find_first #(
@@ -247,8 +249,8 @@ module dkt_ctx_resolve
     .found_o  (ctx_victim_found)
   );
 
-  assign vmid_evict_issue = r_state_q == RES_VMID_EVICT && op_slot_free_i && vmid_victim_found;
-  assign ctx_evict_issue  = r_state_q == RES_CTX_EVICT && op_slot_free_i && ctx_victim_found;
+  assign vmid_evict_issue = state_q == RES_VMID_EVICT && op_slot_free_i && vmid_victim_found;
+  assign ctx_evict_issue  = state_q == RES_CTX_EVICT && op_slot_free_i && ctx_victim_found;
 
   always_comb begin
     evict_o = '0;
@@ -258,45 +260,45 @@ module dkt_ctx_resolve
     evict_o.ctx_idx = ctx_victim_idx;
   end
 
-  assign evict_wait_o = (r_state_q == RES_VMID_EVICT && !vmid_victim_found)
-                     || (r_state_q == RES_CTX_EVICT && !ctx_victim_found);
+  assign evict_wait_o = (state_q == RES_VMID_EVICT && !vmid_victim_found)
+                     || (state_q == RES_CTX_EVICT && !ctx_victim_found);
 
   // resolve sequence
-  assign r_vmid_key = vmid_key_of(r_key_q.virt, r_key_q.vs_atp, r_key_q.g_atp);
-  assign r_ctx_key = ctx_raw_key_of(r_key_q.virt, r_key_q.vs_atp, r_key_q.g_atp);
-  assign lookup_hit = r_state_q == RES_LOOKUP && r_vmid_hit_q && ctx_hit;
+  assign write_vmid_key = vmid_key_of(key_q.virt, key_q.vs_atp, key_q.g_atp);
+  assign write_ctx_key = ctx_raw_key_of(key_q.virt, key_q.vs_atp, key_q.g_atp);
+  assign lookup_hit = state_q == RES_LOOKUP && vmid_hit_q && ctx_hit;
 
   // A table write makes the search of the following resolve stale, so it
   // moves on only past an idle stage or a plain hit and searches again.
-  assign m_advance = m_valid_q && (r_state_q == RES_IDLE || lookup_hit);
+  assign search_advance = search_valid_q && (state_q == RES_IDLE || lookup_hit);
 
   always_comb begin
-    r_state_d = r_state_q;
-    r_vmid_idx_d = r_vmid_idx_q;
-    r_vmid_new_d = r_vmid_new_q;
-    r_ctx_idx_d = r_ctx_idx_q;
+    state_d = state_q;
+    vmid_idx_d = vmid_idx_q;
+    vmid_new_d = vmid_new_q;
+    ctx_idx_d = ctx_idx_q;
     complete = 1'b0;
-    bind_d.vmid_idx = r_vmid_idx_q;
+    bind_d.vmid_idx = vmid_idx_q;
     bind_d.ctx_idx = ctx_free_idx;
     vmid_write_o = '0;
-    vmid_write_o.idx = r_vmid_idx_q;
-    vmid_write_o.key = r_vmid_key;
+    vmid_write_o.idx = vmid_idx_q;
+    vmid_write_o.key = write_vmid_key;
     ctx_write_o = '0;
     ctx_write_o.idx = ctx_free_idx;
-    ctx_write_o.entry.key = r_ctx_key;
-    ctx_write_o.entry.vmid_idx = r_vmid_idx_q;
+    ctx_write_o.entry.key = write_ctx_key;
+    ctx_write_o.entry.vmid_idx = vmid_idx_q;
 
-    unique case (r_state_q)
+    unique case (state_q)
       RES_LOOKUP: begin
-        if (r_vmid_hit_q && ctx_hit) begin
+        if (vmid_hit_q && ctx_hit) begin
           complete = 1'b1;
           bind_d.ctx_idx = ctx_hit_idx;
-        end else if (r_vmid_hit_q) begin
+        end else if (vmid_hit_q) begin
           if (ctx_free) begin
             complete = 1'b1;
             ctx_write_o.valid = 1'b1;
           end else begin
-            r_state_d = RES_CTX_EVICT;
+            state_d = RES_CTX_EVICT;
           end
         end else if (vmid_free && ctx_free) begin
           complete = 1'b1;
@@ -307,27 +309,27 @@ module dkt_ctx_resolve
           ctx_write_o.entry.vmid_idx = vmid_free_idx;
         end else if (vmid_free) begin
           // the vmid entry is written together with the context victim
-          r_vmid_idx_d = vmid_free_idx;
-          r_vmid_new_d = 1'b1;
-          r_state_d = RES_CTX_EVICT;
+          vmid_idx_d = vmid_free_idx;
+          vmid_new_d = 1'b1;
+          state_d = RES_CTX_EVICT;
         end else begin
-          r_state_d = RES_VMID_EVICT;
+          state_d = RES_VMID_EVICT;
         end
       end
 
       RES_VMID_EVICT: begin
         if (vmid_evict_issue) begin
-          r_vmid_idx_d = vmid_victim_idx;
-          r_state_d = RES_VMID_WAIT;
+          vmid_idx_d = vmid_victim_idx;
+          state_d = RES_VMID_WAIT;
         end
       end
 
       RES_VMID_WAIT: begin
         if (evict_applied_i) begin
           vmid_write_o.valid = 1'b1;
-          r_state_d = RES_CTX;
+          state_d = RES_CTX;
         end else if (evict_blocked_i) begin
-          r_state_d = RES_VMID_EVICT;
+          state_d = RES_VMID_EVICT;
         end
       end
 
@@ -336,26 +338,26 @@ module dkt_ctx_resolve
           complete = 1'b1;
           ctx_write_o.valid = 1'b1;
         end else begin
-          r_state_d = RES_CTX_EVICT;
+          state_d = RES_CTX_EVICT;
         end
       end
 
       RES_CTX_EVICT: begin
         if (ctx_evict_issue) begin
-          r_ctx_idx_d = ctx_victim_idx;
-          r_state_d   = RES_CTX_WAIT;
+          ctx_idx_d = ctx_victim_idx;
+          state_d   = RES_CTX_WAIT;
         end
       end
 
       RES_CTX_WAIT: begin
         if (evict_applied_i) begin
           complete = 1'b1;
-          bind_d.ctx_idx = r_ctx_idx_q;
+          bind_d.ctx_idx = ctx_idx_q;
           ctx_write_o.valid = 1'b1;
-          ctx_write_o.idx = r_ctx_idx_q;
-          vmid_write_o.valid = r_vmid_new_q;
+          ctx_write_o.idx = ctx_idx_q;
+          vmid_write_o.valid = vmid_new_q;
         end else if (evict_blocked_i) begin
-          r_state_d = RES_CTX_EVICT;
+          state_d = RES_CTX_EVICT;
         end
       end
 
@@ -363,40 +365,40 @@ module dkt_ctx_resolve
     endcase
 
     if (complete) begin
-      r_state_d = RES_IDLE;
+      state_d = RES_IDLE;
     end
 
-    if (m_advance) begin
-      r_state_d = RES_LOOKUP;
-      r_vmid_idx_d = m_vmid_idx;
-      r_vmid_new_d = 1'b0;
+    if (search_advance) begin
+      state_d = RES_LOOKUP;
+      vmid_idx_d = search_vmid_idx;
+      vmid_new_d = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_state_q <= RES_IDLE;
-      r_vmid_new_q <= 1'b0;
+      state_q <= RES_IDLE;
+      vmid_new_q <= 1'b0;
       done_q <= '0;
       hold_valid_q <= '0;
     end else begin
-      r_state_q <= r_state_d;
-      r_vmid_new_q <= r_vmid_new_d;
-      done_q <= complete ? NUM_CORES'(1) << r_slice_q : '0;
+      state_q <= state_d;
+      vmid_new_q <= vmid_new_d;
+      done_q <= complete ? NUM_CORES'(1) << slice_q : '0;
       hold_valid_q <= {hold_valid_q[BIND_HOLD-2:0], complete};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (m_advance) begin
-      r_slice_q <= m_slice_q;
-      r_key_q <= m_key_q;
-      r_vmid_hit_q <= m_vmid_hit;
-      r_ctx_raw_q <= m_ctx_raw;
+    if (search_advance) begin
+      slice_q <= search_slice_q;
+      key_q <= search_key_q;
+      vmid_hit_q <= search_vmid_hit;
+      ctx_match_q <= search_ctx_match;
     end
 
-    r_vmid_idx_q <= r_vmid_idx_d;
-    r_ctx_idx_q  <= r_ctx_idx_d;
+    vmid_idx_q <= vmid_idx_d;
+    ctx_idx_q  <= ctx_idx_d;
 
     if (complete) begin
       bind_q <= bind_d;
@@ -411,17 +413,16 @@ module dkt_ctx_resolve
   `DKT_ASSERT_ONEHOT0(ReadyOneHot, resolve_ready_o)
   `DKT_ASSERT(ReadyOnlyWhenValid, (resolve_ready_o & ~resolve_valid_i) == '0)
   `DKT_ASSERT_ONEHOT0(DoneOneHot, resolve_done_o)
-  `DKT_ASSERT_ONEHOT0(VmidSearchOneHit, m_vmid_match)
-  `DKT_ASSERT(CtxLookupOneHit, r_state_q != RES_LOOKUP || $onehot0(ctx_hit_vec))
+  `DKT_ASSERT_ONEHOT0(VmidSearchOneHit, search_vmid_match)
+  `DKT_ASSERT(CtxLookupOneHit, state_q != RES_LOOKUP || $onehot0(ctx_hit_vec))
   `DKT_ASSERT(VmidEvictOnlyWhenFull, !(evict_o.valid && evict_o.vmid) || !vmid_free)
   `DKT_ASSERT(CtxEvictOnlyWhenFull, !(evict_o.valid && !evict_o.vmid) || !ctx_free)
   `DKT_ASSERT(EvictOnFreeSlot, !evict_o.valid || op_slot_free_i)
-  `DKT_ASSERT(
-      EvictOutcomeOnlyWhenWaiting,
-      !(evict_applied_i || evict_blocked_i) || r_state_q inside {RES_VMID_WAIT, RES_CTX_WAIT})
+  `DKT_ASSERT(EvictOutcomeOnlyWhenWaiting,
+              !(evict_applied_i || evict_blocked_i) || state_q inside {RES_VMID_WAIT, RES_CTX_WAIT})
   `DKT_ASSERT(
       EvictOutcomeExclusive,
-      !(r_state_q inside {RES_VMID_WAIT, RES_CTX_WAIT}) || (evict_applied_i != evict_blocked_i))
+      !(state_q inside {RES_VMID_WAIT, RES_CTX_WAIT}) || (evict_applied_i != evict_blocked_i))
   `DKT_ASSERT(VmidVictimUnpinned,
               !vmid_evict_issue || !vmid_pinned_i[vmid_victim_idx] && !vmid_hold[vmid_victim_idx])
   `DKT_ASSERT(CtxVictimUnpinned,
