@@ -61,17 +61,15 @@ module dkt_ctx
   logic [CTX_ENTRIES-1:0] ctx_release;
 
   // size and split bits
-  l2_sizes_t [VMID_ENTRIES-1:0] vmid_sizes_q;
-  g_sizes_t [VMID_ENTRIES-1:0] g_sizes_q;
-  l2_sizes_t [CTX_ENTRIES-1:0] ctx_sizes_q;
-  logic [VMID_ENTRIES-1:0] vs_split_q;
-  logic [VMID_ENTRIES-1:0] g_split_q;
-  logic [CTX_ENTRIES-1:0] ctx_split_q;
+  l2_sizes_t [VMID_ENTRIES-1:0] vmid_sizes;
+  g_sizes_t [VMID_ENTRIES-1:0] g_sizes;
+  l2_sizes_t [CTX_ENTRIES-1:0] ctx_sizes;
+  logic [VMID_ENTRIES-1:0] vs_split;
+  logic [VMID_ENTRIES-1:0] g_split;
+  logic [CTX_ENTRIES-1:0] ctx_split;
   logic [VMID_ENTRIES-1:0] vs_split_now;
   logic [VMID_ENTRIES-1:0] g_split_now;
   logic [CTX_ENTRIES-1:0] ctx_split_now;
-  l2_sizes_t note_l2_size;
-  g_sizes_t note_g_size;
 
   // pins
   logic [VMID_ENTRIES-1:0] vmid_pinned;
@@ -286,22 +284,6 @@ module dkt_ctx
     end
   end
 
-  // split bits including this cycle's note
-  for (genvar entry = 0; entry < VMID_ENTRIES; entry++) begin : g_vmid_split
-    logic note_here;
-
-    assign note_here = split_valid_i && split_i.vmid_idx == VMID_IDX_W'(entry);
-    assign vs_split_now[entry] = vs_split_q[entry]
-                              || (note_here && split_i.vs_split && split_i.global_map);
-    assign g_split_now[entry] = g_split_q[entry] || (note_here && split_i.g_split);
-  end
-
-  for (genvar entry = 0; entry < CTX_ENTRIES; entry++) begin : g_ctx_split
-    assign ctx_split_now[entry] = ctx_split_q[entry]
-                               || (split_valid_i && split_i.vs_split && !split_i.global_map
-                                   && split_i.ctx_idx == CTX_IDX_W'(entry));
-  end
-
   // advance candidates of the second stage
   assign op_fence = op_valid_q && !(op_kind_q inside {CTX_OP_EVICT_VMID, CTX_OP_EVICT_CTX});
   assign op_va = op_valid_q && op_kind_q == CTX_OP_VA;
@@ -325,9 +307,9 @@ module dkt_ctx
   // The kill reduces the registered candidates and adds the one entry that a
   // split note of this cycle can bring, through a mux on the note's index, so
   // the note does not pass a decode and a full reduction on its way.
-  assign vs_base = op_vmid_q & (vs_all ? '1 : op_va ? vs_split_q : '0);
-  assign g_base = op_vmid_q & (g_all ? '1 : op_gpa ? g_split_q : '0);
-  assign ctx_base = op_ctx_q & (ctx_all ? '1 : op_va ? ctx_split_q : '0);
+  assign vs_base = op_vmid_q & (vs_all ? '1 : op_va ? vs_split : '0);
+  assign g_base = op_vmid_q & (g_all ? '1 : op_gpa ? g_split : '0);
+  assign ctx_base = op_ctx_q & (ctx_all ? '1 : op_va ? ctx_split : '0);
 
   assign vs_note_cand = split_valid_i && split_i.vs_split && split_i.global_map && op_va
                      && op_vmid_q[split_i.vmid_idx];
@@ -451,80 +433,31 @@ module dkt_ctx
     .epoch_o       (ctx_epoch)
   );
 
-  // size-present bits
-  always_comb begin
-    note_l2_size = '0;
-    note_g_size  = '0;
-
-    if (l2_fill_note_i.size inside {SIZE_4K, SIZE_64K, SIZE_2M}) begin
-      note_l2_size[l2_fill_note_i.size[1:0]] = 1'b1;
-    end
-
-    if (g_fill_note_i.size inside {SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G}) begin
-      note_g_size[g_fill_note_i.size[1:0]] = 1'b1;
-    end else begin
-      note_g_size[3] = 1'b1;
-    end
-  end
-
-  logic [VMID_ENTRIES-1:0] vmid_rebind;
-
-  always_comb begin
-    for (int entry = 0; entry < VMID_ENTRIES; entry++) begin
-      vmid_rebind[entry] = vmid_write.valid && vmid_write.idx == VMID_IDX_W'(entry);
-    end
-  end
-
-  // Rebinding an entry or advancing its epoch clears its size and split
-  // bits, and that wins over a note in the same cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vmid_sizes_q <= '0;
-      g_sizes_q    <= '0;
-      ctx_sizes_q  <= '0;
-      vs_split_q   <= '0;
-      g_split_q    <= '0;
-      ctx_split_q  <= '0;
-    end else begin
-      for (int entry = 0; entry < VMID_ENTRIES; entry++) begin
-        if (vmid_rebind[entry] || vs_advance[entry]) begin
-          vmid_sizes_q[entry] <= '0;
-          vs_split_q[entry]   <= 1'b0;
-        end else begin
-          vs_split_q[entry] <= vs_split_now[entry];
-
-          if (vs_note_current && l2_fill_note_i.global_map
-              && l2_fill_note_i.vmid_idx == VMID_IDX_W'(entry)) begin
-            vmid_sizes_q[entry] <= vmid_sizes_q[entry] | note_l2_size;
-          end
-        end
-
-        if (vmid_rebind[entry] || g_advance[entry]) begin
-          g_sizes_q[entry] <= '0;
-          g_split_q[entry] <= 1'b0;
-        end else begin
-          g_split_q[entry] <= g_split_now[entry];
-
-          if (g_note_current && g_fill_note_i.vmid_idx == VMID_IDX_W'(entry)) begin
-            g_sizes_q[entry] <= g_sizes_q[entry] | note_g_size;
-          end
-        end
-      end
-
-      for (int entry = 0; entry < CTX_ENTRIES; entry++) begin
-        if ((ctx_write.valid && ctx_write.idx == CTX_IDX_W'(entry)) || ctx_advance[entry]) begin
-          ctx_sizes_q[entry] <= '0;
-          ctx_split_q[entry] <= 1'b0;
-        end else begin
-          ctx_split_q[entry] <= ctx_split_now[entry];
-
-          if (vs_note_current && ctx_note_current && l2_fill_note_i.ctx_idx == CTX_IDX_W'(entry)) begin
-            ctx_sizes_q[entry] <= ctx_sizes_q[entry] | note_l2_size;
-          end
-        end
-      end
-    end
-  end
+  dkt_ctx_sizes u_sizes (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .l2_fill_note_i    (l2_fill_note_i),
+    .vs_note_current_i (vs_note_current),
+    .ctx_note_current_i(ctx_note_current),
+    .g_fill_note_i     (g_fill_note_i),
+    .g_note_current_i  (g_note_current),
+    .split_valid_i     (split_valid_i),
+    .split_i           (split_i),
+    .vmid_write_i      (vmid_write),
+    .ctx_write_i       (ctx_write),
+    .vs_advance_i      (vs_advance),
+    .g_advance_i       (g_advance),
+    .ctx_advance_i     (ctx_advance),
+    .vmid_sizes_o      (vmid_sizes),
+    .g_sizes_o         (g_sizes),
+    .ctx_sizes_o       (ctx_sizes),
+    .vs_split_o        (vs_split),
+    .g_split_o         (g_split),
+    .ctx_split_o       (ctx_split),
+    .vs_split_now_o    (vs_split_now),
+    .g_split_now_o     (g_split_now),
+    .ctx_split_now_o   (ctx_split_now)
+  );
 
   // fence outputs, valid in the second stage only
   assign fence_status_valid_o = op_fence;
@@ -573,9 +506,9 @@ module dkt_ctx
     ctx_state_o.vs_epoch = vs_epoch;
     ctx_state_o.g_epoch = g_epoch;
     ctx_state_o.ctx_epoch = ctx_epoch;
-    ctx_state_o.vmid_sizes = vmid_sizes_q;
-    ctx_state_o.ctx_sizes = ctx_sizes_q;
-    ctx_state_o.g_sizes = g_sizes_q;
+    ctx_state_o.vmid_sizes = vmid_sizes;
+    ctx_state_o.ctx_sizes = ctx_sizes;
+    ctx_state_o.g_sizes = g_sizes;
   end
 
   always_comb begin
