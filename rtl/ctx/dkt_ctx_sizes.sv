@@ -83,7 +83,8 @@ module dkt_ctx_sizes
     if (g_fill_note_i.size inside {SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G}) begin
       note_g_size[g_fill_note_i.size[1:0]] = 1'b1;
     end else begin
-      note_g_size[3] = 1'b1;
+      // a 512G leaf is held split to 1G
+      note_g_size[2'(SIZE_1G)] = 1'b1;
     end
   end
 
