@@ -54,6 +54,7 @@ module dkt_ctx_sizes
   l2_sizes_t note_l2_size;
   g_sizes_t note_g_size;
   logic [VMID_ENTRIES-1:0] vmid_rebind;
+  logic [CTX_ENTRIES-1:0] ctx_rebind;
 
   // split bits including this cycle's note
   for (genvar entry = 0; entry < VMID_ENTRIES; entry++) begin : g_vmid_split
@@ -91,6 +92,10 @@ module dkt_ctx_sizes
   always_comb begin
     for (int entry = 0; entry < VMID_ENTRIES; entry++) begin
       vmid_rebind[entry] = vmid_write_i.valid && vmid_write_i.idx == VMID_IDX_W'(entry);
+    end
+
+    for (int entry = 0; entry < CTX_ENTRIES; entry++) begin
+      ctx_rebind[entry] = ctx_write_i.valid && ctx_write_i.idx == CTX_IDX_W'(entry);
     end
   end
 
@@ -131,13 +136,14 @@ module dkt_ctx_sizes
       end
 
       for (int entry = 0; entry < CTX_ENTRIES; entry++) begin
-        if ((ctx_write_i.valid && ctx_write_i.idx == CTX_IDX_W'(entry)) || ctx_advance_i[entry]) begin
+        if (ctx_rebind[entry] || ctx_advance_i[entry]) begin
           ctx_sizes_q[entry] <= '0;
           ctx_split_q[entry] <= 1'b0;
         end else begin
           ctx_split_q[entry] <= ctx_split_now_o[entry];
 
-          if (vs_note_current_i && ctx_note_current_i && l2_fill_note_i.ctx_idx == CTX_IDX_W'(entry)) begin
+          if (vs_note_current_i && ctx_note_current_i
+              && l2_fill_note_i.ctx_idx == CTX_IDX_W'(entry)) begin
             ctx_sizes_q[entry] <= ctx_sizes_q[entry] | note_l2_size;
           end
         end
