@@ -29,6 +29,9 @@ module dkt_ctx_epochs_formal #(
   logic sweep_done;
   logic [ENTRIES-1:0][EPOCH_BITS-1:0] epoch;
 
+  logic [ENTRIES-1:0] advanced_q;
+  logic [ENTRIES-1:0] on_floor;
+  logic [ENTRIES-1:0] snapshot_in_window;
   logic [IDX_W-1:0] watch_q;
   logic [EPOCH_BITS-1:0] current;
   logic sweeping_q;
@@ -67,6 +70,13 @@ module dkt_ctx_epochs_formal #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // floor window of every register, from the unit's own registers
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_floor
+    assign on_floor[entry] = epoch[entry] == u_epochs.floor_q[entry];
+    assign snapshot_in_window[entry] = u_epochs.snapshot_q[entry] - u_epochs.floor_q[entry]
+                                    <= epoch[entry] - u_epochs.floor_q[entry];
+  end
+
   // One sram entry of the watched register stands for all of them. It is written by a fill
   // whose note is current, can be overwritten at any time, and is removed by the sweep when
   // its epoch is stale at the visit of its set.
@@ -76,12 +86,15 @@ module dkt_ctx_epochs_formal #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      advanced_q   <= '0;
       watch_q      <= '0;
       sweeping_q   <= 1'b0;
       visited_q    <= 1'b0;
       held_q       <= 1'b0;
       held_epoch_q <= '0;
     end else begin
+      advanced_q <= advance;
+
       if (!sweeping_q && !held_q && !create && int'(watch_idx_i) < ENTRIES) begin
         watch_q <= watch_idx_i;
       end
@@ -104,11 +117,11 @@ module dkt_ctx_epochs_formal #(
     end
   end
 
-  // unit checks
+  // unit checks, also in the unit behind SYNTHESIS
   NoAdvanceOntoFloor :
-  assert property (@(posedge clk_i) !rst_ni || (u_epochs.advanced_q & u_epochs.on_floor) == '0);
+  assert property (@(posedge clk_i) !rst_ni || (advanced_q & on_floor) == '0);
   SnapshotInWindow :
-  assert property (@(posedge clk_i) !rst_ni || u_epochs.snapshot_in_window == '1);
+  assert property (@(posedge clk_i) !rst_ni || snapshot_in_window == '1);
 
   // against the watched entry
   // NoAdvanceOntoLive is also in the unit, behind SYNTHESIS, which this proof defines

@@ -36,15 +36,12 @@ module dkt_ctx_epochs
   logic [ENTRIES-1:0][EPOCH_BITS-1:0] snapshot_q;
   logic [ENTRIES-1:0] used_d;
   logic [ENTRIES-1:0] used_q;
-  logic [ENTRIES-1:0] advanced_q;
   logic [ENTRIES-1:0] note_hit;
   logic [ENTRIES-1:0] used_now;
   logic [ENTRIES-1:0] must_advance;
   logic [ENTRIES-1:0] at_floor;
   logic [ENTRIES-1:0] floor_block;
   logic [ENTRIES-1:0] half_used;
-  logic [ENTRIES-1:0] on_floor;
-  logic [ENTRIES-1:0] snapshot_in_window;
 
   // fill note
   assign note_current_o = note_valid_i && epoch_q[note_idx_i] == note_epoch_i;
@@ -67,8 +64,6 @@ module dkt_ctx_epochs
 
     assign window = epoch_q[entry] - floor_q[entry];
     assign half_used[entry] = window[EPOCH_BITS-1];
-    assign on_floor[entry] = epoch_q[entry] == floor_q[entry];
-    assign snapshot_in_window[entry] = snapshot_q[entry] - floor_q[entry] <= window;
   end
 
   dkt_any_match #(
@@ -92,7 +87,6 @@ module dkt_ctx_epochs
       floor_q    <= '0;
       snapshot_q <= '0;
       used_q     <= '0;
-      advanced_q <= '0;
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (advance_o[entry]) begin
@@ -108,30 +102,45 @@ module dkt_ctx_epochs
         floor_q <= snapshot_q;
       end
 
-      used_q     <= used_d;
-      advanced_q <= advance_o;
+      used_q <= used_d;
     end
   end
 
   assign epoch_o = epoch_q;
 
-  `DKT_ASSERT(NoAdvanceOntoFloor, (advanced_q & on_floor) == '0)
   `DKT_ASSERT(ApplyOnlyUnblocked, !(apply_i && block_o))
-  `DKT_ASSERT(SnapshotInWindow, snapshot_in_window == '1)
   `DKT_ASSERT_KNOWN(NoteValidKnown, note_valid_i)
   `DKT_ASSERT_KNOWN(CandKnown, cand_i)
 
-  // Values an SRAM entry may still hold, per register. A fill note makes the current value
-  // live, and a sweep keeps only the values that were current at some point while it ran,
-  // because an entry stale at the visit of its set is removed.
 `ifndef SYNTHESIS
   localparam int VALUES = 2 ** EPOCH_BITS;
 
+  logic [ENTRIES-1:0] advanced_q;
+  logic [ENTRIES-1:0] on_floor;
+  logic [ENTRIES-1:0] snapshot_in_window;
   logic sweeping_q;
   logic [ENTRIES-1:0][VALUES-1:0] live_q;
   logic [ENTRIES-1:0][VALUES-1:0] seen_q;
   logic [ENTRIES-1:0] onto_live;
 
+  // floor window
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_floor
+    assign on_floor[entry] = epoch_q[entry] == floor_q[entry];
+    assign snapshot_in_window[entry] = snapshot_q[entry] - floor_q[entry]
+                                    <= epoch_q[entry] - floor_q[entry];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      advanced_q <= '0;
+    end else begin
+      advanced_q <= advance_o;
+    end
+  end
+
+  // Values an SRAM entry may still hold, per register. A fill note makes the current value
+  // live, and a sweep keeps only the values that were current at some point while it ran,
+  // because an entry stale at the visit of its set is removed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweeping_q <= 1'b0;
@@ -169,6 +178,8 @@ module dkt_ctx_epochs
     end
   end
 
+  `DKT_ASSERT(NoAdvanceOntoFloor, (advanced_q & on_floor) == '0)
+  `DKT_ASSERT(SnapshotInWindow, snapshot_in_window == '1)
   `DKT_ASSERT(NoAdvanceOntoLive, onto_live == '0)
 `endif
 
