@@ -71,4 +71,25 @@ module dkt_ctx_pin
 
   `DKT_ASSERT_KNOWN(RefValidKnown, ref_valid)
 
+`ifndef SYNTHESIS
+  logic [VMID_ENTRIES-1:0] vmid_pinned_plain;
+  logic [ CTX_ENTRIES-1:0] ctx_pinned_plain;
+
+  // plain decode of every reference
+  always_comb begin
+    vmid_pinned_plain = '0;
+    ctx_pinned_plain  = '0;
+
+    for (int index = 0; index < NUM_REFS; index++) begin
+      if (ref_valid[index]) begin
+        vmid_pinned_plain[vmid_index[index]] = 1'b1;
+        ctx_pinned_plain[ctx_index[index]]   = 1'b1;
+      end
+    end
+  end
+
+  `DKT_ASSERT(VmidRowsExact, vmid_pinned_now_o == vmid_pinned_plain)
+  `DKT_ASSERT(CtxRowsExact, ctx_pinned_now_o == ctx_pinned_plain)
+`endif
+
 endmodule
