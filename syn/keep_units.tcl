@@ -3,4 +3,4 @@
 # primitives are flattened into their users so that their unused outputs are removed.
 setattr -mod -set keep_hierarchy 1 dkt_*
 setattr -mod -unset keep_hierarchy $::env(DESIGN_NAME) dkt_prefix_or* dkt_find_first* \
-  dkt_all_done* dkt_any_match* dkt_rr_arb* dkt_age_matrix* dkt_fifo* dkt_ram_sp*
+  dkt_all_done* dkt_any_match* dkt_rr_arb* dkt_age_matrix* dkt_bank_arb* dkt_fifo* dkt_ram_sp*

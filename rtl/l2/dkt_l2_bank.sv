@@ -41,12 +41,8 @@ module dkt_l2_bank
   input  logic    scrub_urgent_i
 );
 
-  // An urgent scrub set ages like a fill and takes a guard cycle after an aged fill at worst,
-  // so it waits one closed guard cycle, the fill and a second closed cycle past AGE_LIMIT.
-  localparam int unsigned SCRUB_WAIT_LIMIT = AGE_LIMIT + 3;
-
-  if (SCRUB_WAIT_LIMIT + 1 >= 2 ** AGE_W) begin : g_age_width_check
-    $error("dkt_l2_bank needs an AGE_W that counts past SCRUB_WAIT_LIMIT");
+  if (AGE_LIMIT >= 2 ** AGE_W) begin : g_age_width_check
+    $error("dkt_l2_bank needs an AGE_W that counts to AGE_LIMIT");
   end
 
   logic alive_q;
@@ -61,9 +57,7 @@ module dkt_l2_bank
   l2_way_t fill_way_q;
   logic [L2_WAYS-1:0] fill_clear_d;
   logic [L2_WAYS-1:0] fill_clear_q;
-  logic [AGE_W-1:0] fill_age_q;
   logic fill_request;
-  logic fill_aged;
   logic fill_fenced;
   logic write_commit;
   logic ram_read;
@@ -80,19 +74,13 @@ module dkt_l2_bank
   logic lookup_found;
   logic lookup_any;
   logic lookup_aged_any;
-  logic lookup_first;
   logic lookup_take;
-  logic [AGE_W-1:0] scrub_age_q;
-  logic scrub_aged;
-  logic scrub_guarded;
-  logic guard_open;
-  logic guard_used_d;
-  logic guard_used_q;
   bank_op_e fill_op;
   bank_op_e op;
   logic fill_owns;
   logic write_owns;
   logic probe_owns;
+  logic scrub_owns;
   l2_set_t other_set;
   l2_set_t other_gated;
   l2_set_t lookup_set;
@@ -148,9 +136,7 @@ module dkt_l2_bank
   // class requests
   assign lookup_any = lookup_valid_i != '0;
   assign fill_request = (fill_state_q == FILL_READ || fill_state_q == FILL_WRITE) && !fill_doomed_q;
-  assign fill_aged = fill_request && fill_age_q >= AGE_W'(AGE_LIMIT);
   assign fill_op = fill_state_q == FILL_WRITE ? BANK_FILL_WRITE : BANK_FILL_READ;
-  assign guard_open = !guard_used_q;
 
   // The front holds every bank request until it is granted, so an age past the limit implies a
   // request and the aged class is decoded from flops alone.
@@ -174,56 +160,39 @@ module dkt_l2_bank
   end
 
   assign lookup_aged_any = lookup_ripe != '0;
-  assign lookup_request = lookup_valid_i & (lookup_aged_any ? lookup_ripe : '1);
-
-  // an urgent scrub set ages too, and takes the guard after an aged fill and before lookups
-  assign scrub_aged = scrub_valid_i && scrub_urgent_i && scrub_age_q >= AGE_W'(AGE_LIMIT);
-  assign scrub_guarded = guard_open && scrub_aged && !fill_aged;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_age_q <= '0;
-    end else if (!scrub_valid_i || !scrub_urgent_i || op == BANK_SCRUB) begin
-      scrub_age_q <= '0;
-    end else if (scrub_age_q != '1) begin
-      scrub_age_q <= scrub_age_q + 1'b1;
-    end
-  end
-
-  // a scrub is taken only when it gets the bank in the same cycle
-  assign scrub_ready_o = alive_q && (scrub_guarded ||
-      !(guard_open && (fill_aged || lookup_aged_any)) && !probe_valid_i && !fill_request &&
-      (scrub_urgent_i || !lookup_any));
+  assign lookup_request  = lookup_valid_i & (lookup_aged_any ? lookup_ripe : '1);
 
   // bank cycle owner
+  dkt_bank_arb #(
+    .AGE_LIMIT(AGE_LIMIT)
+  ) u_arb (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .alive_i         (alive_q),
+    .probe_valid_i   (probe_valid_i),
+    .fill_valid_i    (fill_request),
+    .scrub_valid_i   (scrub_valid_i),
+    .scrub_urgent_i  (scrub_urgent_i),
+    .lookup_valid_i  (lookup_any),
+    .lookup_aged_i   (lookup_aged_any),
+    .lookup_pending_i(lookup_any),
+    .fill_grant_o    (fill_owns),
+    .probe_grant_o   (probe_owns),
+    .scrub_grant_o   (scrub_owns),
+    .lookup_grant_o  (lookup_take),
+    .scrub_ready_o   (scrub_ready_o)
+  );
+
   always_comb begin
     op = BANK_IDLE;
-    guard_used_d = 1'b0;
-    if (guard_open && fill_aged) begin
+    if (fill_owns) begin
       op = fill_op;
-      guard_used_d = 1'b1;
-    end else if (scrub_guarded) begin
+    end else if (scrub_owns) begin
       op = BANK_SCRUB;
-      guard_used_d = 1'b1;
-    end else if (guard_open && lookup_aged_any) begin
+    end else if (lookup_take) begin
       op = BANK_LOOKUP;
-      guard_used_d = 1'b1;
-    end else if (probe_valid_i) begin
+    end else if (probe_owns) begin
       op = BANK_PROBE;
-    end else if (fill_request) begin
-      op = fill_op;
-    end else if (scrub_valid_i && scrub_ready_o) begin
-      op = BANK_SCRUB;
-    end else if (lookup_any) begin
-      op = BANK_LOOKUP;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      guard_used_q <= 1'b0;
-    end else begin
-      guard_used_q <= guard_used_d;
     end
   end
 
@@ -240,23 +209,13 @@ module dkt_l2_bank
     .found_o  (lookup_found)
   );
 
-  // Lookup ownership follows the order of op but is decoded on its own, so that lookup_any is
-  // the only late term on the set address.
-  assign lookup_first = !(guard_open && fill_aged) && !scrub_guarded &&
-      (guard_open && lookup_aged_any ||
-       !probe_valid_i && !fill_request && !(scrub_valid_i && alive_q && scrub_urgent_i));
-  assign lookup_take = lookup_any && lookup_first;
   assign lookup_grant = lookup_take ? lookup_pick : '0;
   assign lookup_grant_o = lookup_grant;
   assign lookup_selected = lookup_i[lookup_core];
   assign probe_pop_o = op == BANK_PROBE;
 
   // set of the other requesters
-  assign fill_owns = guard_open && fill_aged ||
-      !scrub_guarded && !(guard_open && lookup_aged_any) && !probe_valid_i && fill_request;
   assign write_owns = fill_owns && fill_state_q == FILL_WRITE;
-  assign probe_owns = !(guard_open && fill_aged) && !scrub_guarded &&
-      !(guard_open && lookup_aged_any) && probe_valid_i;
 
   always_comb begin
     if (fill_owns) begin
@@ -496,20 +455,14 @@ module dkt_l2_bank
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_state_q <= FILL_IDLE;
+      fill_state_q  <= FILL_IDLE;
       fill_doomed_q <= 1'b0;
-      fill_age_q <= '0;
     end else begin
       fill_state_q <= fill_state_d;
       if (fill_state_q == FILL_IDLE) begin
         fill_doomed_q <= fill_i.doomed;
       end else begin
         fill_doomed_q <= fill_doomed_q || fill_fenced;
-      end
-      if (!fill_request || op == fill_op) begin
-        fill_age_q <= '0;
-      end else if (fill_age_q != '1) begin
-        fill_age_q <= fill_age_q + 1'b1;
       end
     end
   end
@@ -568,30 +521,23 @@ module dkt_l2_bank
     end
   end
 
-  `DKT_ASSERT(TakeIsOp, lookup_take == (op == BANK_LOOKUP))
   `DKT_ASSERT(LookupSet, op == BANK_LOOKUP |-> set == l2_place(lookup_selected.vpn,
                                                                lookup_selected.size).set)
   `DKT_ASSERT(ProbeSet, op == BANK_PROBE |-> set == l2_place(ring_i[probe_ref_i.index].vpn,
                                                              probe_ref_i.size).set)
   `DKT_ASSERT(FillSet, op == fill_op |-> set == fill_set_q)
-  `DKT_ASSERT(FillOwns, fill_owns == (op == fill_op))
-  `DKT_ASSERT(ProbeOwns, probe_owns == (op == BANK_PROBE))
   `DKT_ASSERT(ScrubSet, op == BANK_SCRUB |-> set == scrub_set_i)
   `DKT_ASSERT(ReadOwners, ram_read == (op != BANK_IDLE && op != BANK_FILL_WRITE))
   `DKT_ASSERT(WriteOwns, write_owns == (op == BANK_FILL_WRITE))
   `DKT_ASSERT_ONEHOT0(OneGrant, lookup_grant_o)
   `DKT_ASSERT(ArbiterSeesLookups, lookup_found == lookup_any)
   `DKT_ASSERT(OneHitPerKey, check_op_q == BANK_LOOKUP |-> $onehot0(hit))
-  `DKT_ASSERT(ScrubOwnsBank, scrub_valid_i && scrub_ready_o |-> op == BANK_SCRUB)
-  `DKT_ASSERT(UrgentScrubBounded,
-              scrub_valid_i && scrub_urgent_i |-> scrub_age_q <= AGE_W'(SCRUB_WAIT_LIMIT))
   `DKT_ASSERT(ProbeOwnsBank, op == BANK_PROBE |-> probe_valid_i)
   `DKT_ASSERT(FillLoadsIdle, fill_valid_i |-> fill_idle_o)
   `DKT_ASSERT(
       FillReadReturns,
       fill_state_q == FILL_WAIT |-> read_op_q == BANK_FILL_READ || check_op_q == BANK_FILL_READ)
   `DKT_ASSERT(WriteHasVictim, op == BANK_FILL_WRITE |-> fill_state_q == FILL_WRITE)
-  `DKT_ASSERT(GuardAlternates, guard_used_q |-> !guard_used_d)
   `DKT_ASSERT_KNOWN(GrantKnown, lookup_grant_o)
   `DKT_ASSERT_KNOWN(ResultValidKnown, result_valid_o)
   `DKT_ASSERT(ResultKnown, result_valid_o |-> !$isunknown(result_o))

@@ -4,6 +4,7 @@ rtl/lib/dkt_all_done.sv
 rtl/lib/dkt_any_match.sv
 rtl/lib/dkt_rr_arb.sv
 rtl/lib/dkt_age_matrix.sv
+rtl/lib/dkt_bank_arb.sv
 rtl/lib/dkt_fifo.sv
 rtl/lib/dkt_ram_sp_model.sv
 rtl/lib/dkt_ram_sp.sv
