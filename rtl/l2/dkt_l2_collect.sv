@@ -30,12 +30,6 @@ module dkt_l2_collect
   localparam int unsigned SOURCES = L2_BANKS + 1;
   localparam int unsigned HUGE_SOURCE = L2_BANKS;
 
-  typedef struct packed {
-    logic [VPN_W-1:0] vpn;
-    logic [VMID_IDX_W-1:0] vmid_idx;
-    logic [CTX_IDX_W-1:0] ctx_idx;
-  } miss_info_t;
-
   logic [NUM_CORES-1:0][L1_SLOTS-1:0] busy_q;
   logic [NUM_CORES-1:0][L1_SLOTS-1:0][NUM_PROBES-1:0] pending_q;
   logic [NUM_CORES-1:0][L1_SLOTS-1:0] hit_q;
@@ -216,7 +210,8 @@ module dkt_l2_collect
     assign lane_load = lane_found && (!miss_valid_q || miss_ready_i[lane]);
 
     always_comb begin
-      miss_d.core = CORE_W'(lane) + CORE_W'(MISS_LANES) * CORE_W'(lane_index[LANE_ENTRY_W-1:SLOT_W]);
+      miss_d.core = CORE_W'(lane) +
+          CORE_W'(MISS_LANES) * CORE_W'(lane_index[LANE_ENTRY_W-1:SLOT_W]);
       miss_d.slot = lane_index[SLOT_W-1:0];
       miss_d.vpn = info_q[miss_d.core][miss_d.slot].vpn;
       miss_d.vmid_idx = info_q[miss_d.core][miss_d.slot].vmid_idx;

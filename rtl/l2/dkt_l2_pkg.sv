@@ -131,6 +131,13 @@ package dkt_l2_pkg;
     l2_hit_t payload;
   } huge_result_t;
 
+  // what a miss slot keeps for its walk request
+  typedef struct packed {
+    logic [VPN_W-1:0] vpn;
+    logic [VMID_IDX_W-1:0] vmid_idx;
+    logic [CTX_IDX_W-1:0] ctx_idx;
+  } miss_info_t;
+
   typedef struct packed {
     l2_fill_t fill;
     logic doomed;
