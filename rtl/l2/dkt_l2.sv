@@ -80,6 +80,7 @@ module dkt_l2
   logic fill_huge_q;
   l2_bank_t fill_bank_q;
   logic [L2_BANKS-1:0] fill_idle;
+  logic [L2_BANKS-1:0] bank_fill_valid;
   logic fill_leaves;
   l2_fill_op_t fill_op;
 
@@ -193,33 +194,35 @@ module dkt_l2
   );
 
   for (genvar bank = 0; bank < L2_BANKS; bank++) begin : g_bank
+    assign bank_fill_valid[bank] = fill_valid_q && !fill_huge_q && !fill_doomed_q &&
+        fill_bank_q == l2_bank_t'(bank) && fill_idle[bank];
+
     dkt_l2_bank u_bank (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .lookup_valid_i(lookup_valid[bank]),
-      .lookup_i(lookup[bank]),
-      .lookup_grant_o(lookup_grant[bank]),
-      .result_valid_o(bank_result_valid[bank]),
-      .result_o(bank_result[bank]),
-      .fill_valid_i        (fill_valid_q && !fill_huge_q && !fill_doomed_q &&
-                            fill_bank_q == l2_bank_t'(bank) && fill_idle[bank]),
-      .fill_i(fill_op),
-      .fill_idle_o(fill_idle[bank]),
-      .probe_valid_i(probe_valid[bank]),
-      .probe_ref_i(probe_ref[bank]),
-      .probe_pop_o(probe_pop[bank]),
-      .probe_finish_o(probe_finish[bank]),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .lookup_valid_i      (lookup_valid[bank]),
+      .lookup_i            (lookup[bank]),
+      .lookup_grant_o      (lookup_grant[bank]),
+      .result_valid_o      (bank_result_valid[bank]),
+      .result_o            (bank_result[bank]),
+      .fill_valid_i        (bank_fill_valid[bank]),
+      .fill_i              (fill_op),
+      .fill_idle_o         (fill_idle[bank]),
+      .probe_valid_i       (probe_valid[bank]),
+      .probe_ref_i         (probe_ref[bank]),
+      .probe_pop_o         (probe_pop[bank]),
+      .probe_finish_o      (probe_finish[bank]),
       .probe_finish_index_o(probe_finish_index[bank]),
-      .ring_valid_i(ring_valid),
-      .ring_i(ring),
-      .vs_epoch_i(ctx_state_i.vs_epoch),
-      .ctx_epoch_i(ctx_state_i.ctx_epoch),
-      .kill_i(kill_select),
-      .probe_ctx_i(probe_select),
-      .scrub_valid_i(scrub_valid_i[bank]),
-      .scrub_ready_o(scrub_ready_o[bank]),
-      .scrub_set_i(scrub_set_i[bank]),
-      .scrub_urgent_i(scrub_urgent_i)
+      .ring_valid_i        (ring_valid),
+      .ring_i              (ring),
+      .vs_epoch_i          (ctx_state_i.vs_epoch),
+      .ctx_epoch_i         (ctx_state_i.ctx_epoch),
+      .kill_i              (kill_select),
+      .probe_ctx_i         (probe_select),
+      .scrub_valid_i       (scrub_valid_i[bank]),
+      .scrub_ready_o       (scrub_ready_o[bank]),
+      .scrub_set_i         (scrub_set_i[bank]),
+      .scrub_urgent_i      (scrub_urgent_i)
     );
   end
 

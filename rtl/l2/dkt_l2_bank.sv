@@ -244,8 +244,8 @@ module dkt_l2_bank
   assign set = lookup_set | other_gated;
 
   // every owner but a fill write reads all ways
-  assign ram_read = (lookup_any || probe_valid_i || fill_request || scrub_valid_i && scrub_ready_o) &&
-      !write_owns;
+  assign ram_read = (lookup_any || probe_valid_i || fill_request ||
+                     scrub_valid_i && scrub_ready_o) && !write_owns;
 
   // a kill or probe in the write cycle itself still wins over the fill
   assign fill_fenced = context_hit(
@@ -262,7 +262,6 @@ module dkt_l2_bank
     logic ram_write;
     l2_set_t ram_set;
 
-    // only the written way sees its write enable, the others are idle in that cycle
     assign ram_write = write_commit && fill_way_q == l2_way_t'(way);
 
     dkt_l2_ram_port u_port (
