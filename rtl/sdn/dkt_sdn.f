@@ -1,3 +1,4 @@
+rtl/sdn/dkt_sdn_pkg.sv
 rtl/sdn/dkt_sdn_link_rx.sv
 rtl/sdn/dkt_sdn_link_tx.sv
 rtl/sdn/dkt_sdn_hold.sv

@@ -2,6 +2,7 @@
 
 module dkt_sdn
   import dkt_pkg::*;
+  import dkt_sdn_pkg::*;
 (
   input logic   clk_i,
   input logic   rst_ni,
@@ -50,86 +51,11 @@ module dkt_sdn
   output logic      [NUM_CHILDREN-1:0][SDN_CLASSES-1:0] down_rx_credit_o
 );
 
-  localparam int unsigned SOURCES = NUM_CORES + 2;
-  localparam int unsigned RETRY_SOURCE = NUM_CORES;
-  localparam int unsigned TREE_SOURCE = NUM_CORES + 1;
-  localparam int unsigned SOURCE_W = $clog2(SOURCES);
-  localparam int unsigned PARK_DEPTH = 4;
-  localparam int unsigned WAIT_DEPTH = 8;
-  localparam int unsigned RETRY_GAP = 16;
+  localparam int unsigned SOURCE_W = $clog2(FENCE_SOURCES);
   localparam int unsigned RETRY_GAP_W = $clog2(RETRY_GAP);
-  localparam int unsigned TRACK_DEPTH = 32;
-  localparam int unsigned TRACK_SLOT_W = $clog2(TRACK_DEPTH);
   localparam int unsigned DRAIN_INDEX_W = $clog2(DRAIN_DEPTH);
-
-  // a core fence, an own broadcast fence (slot is its tag) or a tree apply (slot is its track slot)
-  typedef enum logic [1:0] {
-    OWNER_LOCAL = 2'd0,
-    OWNER_OWN   = 2'd1,
-    OWNER_TREE  = 2'd2
-  } owner_kind_e;
-
-  typedef struct packed {
-    owner_kind_e kind;
-    logic [CORE_W-1:0] core;
-    logic [REQ_ID_W-1:0] id;
-    logic [TRACK_SLOT_W-1:0] slot;
-  } fence_owner_t;
-
-  typedef struct packed {
-    fence_owner_t owner;
-    fence_req_t   fence;
-  } fence_entry_t;
-
   localparam int unsigned ENTRY_W = $bits(fence_entry_t);
   localparam int unsigned OWNER_W = $bits(fence_owner_t);
-
-  // the id, the broadcast bit and the rs1 bits above the page are not part of the command
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic fence_cmd_t decode(fence_req_t fence);
-    fence_cmd_t cmd;
-    cmd = '0;
-    if (fence.op == OP_HFENCE_GVMA) begin
-      cmd.virt = 1'b1;
-      cmd.all_vmid = fence.rs2_x0;
-      cmd.vmid = fence.rs2[VMID_W-1:0];
-      cmd.all_asid = 1'b1;
-      cmd.kind = fence.rs1_x0 ? FENCE_VS_G_EPOCH : FENCE_GPA_PROBE;
-      cmd.page = fence.rs1[GPPN_W+PAGE_OFFSET_W-3:PAGE_OFFSET_W-2];
-    end else begin
-      // sfence.vma with V clear fences the host's own contexts
-      cmd.virt = fence.op == OP_HFENCE_VVMA || fence.virt;
-      cmd.vmid = cmd.virt ? fence.vmid : '0;
-      cmd.all_asid = fence.rs2_x0;
-      cmd.asid = fence.rs2;
-      cmd.page = fence.rs1[VPN_W+PAGE_OFFSET_W-1:PAGE_OFFSET_W];
-      if (!fence.rs1_x0) begin
-        cmd.kind = FENCE_VA_PROBE;
-      end else if (fence.rs2_x0) begin
-        cmd.kind = FENCE_VS_EPOCH;
-      end else begin
-        cmd.kind = FENCE_CTX_EPOCH;
-      end
-    end
-    return cmd;
-  endfunction
-
-  function automatic logic [NUM_CORES-1:0] broadcast_bits(fence_req_t [NUM_CORES-1:0] fences);
-    logic [NUM_CORES-1:0] bits;
-    for (int core = 0; core < NUM_CORES; core++) begin
-      bits[core] = fences[core].broadcast;
-    end
-    return bits;
-  endfunction
-
-  function automatic logic needs_l2_probe(fence_req_t fence);
-    return fence.op != OP_HFENCE_GVMA && !fence.rs1_x0;
-  endfunction
-
-  function automatic logic needs_g_probe(fence_req_t fence);
-    return fence.op == OP_HFENCE_GVMA && !fence.rs1_x0;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // parked fences, blocked on an epoch floor
   logic park_push;
@@ -158,25 +84,33 @@ module dkt_sdn
   fence_cmd_t stage1_cmd_q;
   logic stage2_valid_q;
   fence_entry_t stage2_entry_q;
-
-  logic [RETRY_GAP_W-1:0] retry_wait_q;
+  logic [1:0] in_flight;
+  logic apply;
   logic [RETRY_GAP_W-1:0] retry_wait_d;
+  logic [RETRY_GAP_W-1:0] retry_wait_q;
 
-  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] done_pending_q;
-  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] done_pending_d;
+  // completion
+  logic [DRAIN_INDEX_W-1:0] drain_index;
+  logic [$clog2(DRAIN_DEPTH+1)-1:0] drain_count;
+  logic [DRAIN_DEPTH-1:0] probe_mark;
+  logic report;
+  fence_owner_t report_owner;
+  logic local_report;
+  logic tree_report;
+  logic own_report;
 
   // eligibility and grant
-  logic [SOURCES-1:0] source_valid;
-  fence_req_t [SOURCES-1:0] source_fence;
-  logic [SOURCES-1:0] eligible;
-  logic [SOURCES-1:0] grant;
+  logic [FENCE_SOURCES-1:0] source_valid;
+  fence_req_t [FENCE_SOURCES-1:0] source_fence;
+  logic [FENCE_SOURCES-1:0] eligible;
+  logic [FENCE_SOURCES-1:0] grant;
   logic [SOURCE_W-1:0] grant_index;
   logic grant_found;
   logic park_room;
   logic l2_room;
   logic g_room;
   logic drain_room;
-  fence_owner_t [SOURCES-1:0] source_owner;
+  fence_owner_t [FENCE_SOURCES-1:0] source_owner;
 
   // tree side
   logic hold;
@@ -185,10 +119,20 @@ module dkt_sdn
   logic tree_valid;
   fence_req_t tree_fence;
   logic [TRACK_SLOT_W-1:0] tree_slot;
-  logic [$clog2(DRAIN_DEPTH+1)-1:0] drain_count;
+  logic bcast_grant;
+  logic tree_pop;
+  logic answer;
+  logic [CORE_W-1:0] answer_core;
+  logic [REQ_ID_W-1:0] answer_id;
+
+  // fence responses
+  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] done_pending_d;
+  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] done_pending_q;
+  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] done_grant;
+  logic [NUM_CORES-1:0][REQ_ID_W-1:0] done_index;
+  logic [NUM_CORES-1:0] done_found;
 
   // the two fences in flight may both end up parked
-  logic [1:0] in_flight;
   assign in_flight = {1'b0, stage1_valid_q} + {1'b0, stage2_valid_q};
   assign park_room = 32'(park_count) + 32'(in_flight) < PARK_DEPTH;
   assign drain_room = 32'(drain_count) + 32'(in_flight) < DRAIN_DEPTH;
@@ -215,7 +159,7 @@ module dkt_sdn
     source_fence[TREE_SOURCE]  = tree_fence;
     source_owner[TREE_SOURCE]  = '{kind: OWNER_TREE, core: '0, id: '0, slot: tree_slot};
 
-    for (int source = 0; source < SOURCES; source++) begin
+    for (int source = 0; source < FENCE_SOURCES; source++) begin
       eligible[source] = source_valid[source]
           && (source == RETRY_SOURCE || park_room)
           && drain_room
@@ -225,7 +169,7 @@ module dkt_sdn
   end
 
   dkt_rr_arb #(
-    .WIDTH(SOURCES)
+    .WIDTH(FENCE_SOURCES)
   ) u_grant (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
@@ -238,9 +182,6 @@ module dkt_sdn
 
   assign fence_ready_o = grant[NUM_CORES-1:0];
   assign park_pop = grant[RETRY_SOURCE];
-
-  logic bcast_grant;
-  logic tree_pop;
   assign bcast_grant = (grant[NUM_CORES-1:0] & broadcast_bits(fence_i)) != '0;
   assign tree_pop = grant[TREE_SOURCE];
 
@@ -270,9 +211,6 @@ module dkt_sdn
   assign cmd_o = stage1_cmd_q;
 
   // stage 2: applied, parked, or waiting for probes
-  logic apply;
-  logic [DRAIN_INDEX_W-1:0] drain_index;
-
   assign apply = stage2_valid_q && !cmd_blocked_i;
   assign drain_req_o = apply;
   assign park_push = stage2_valid_q && cmd_blocked_i;
@@ -347,8 +285,6 @@ module dkt_sdn
   end
 
   // probe completion, in order per array
-  logic [DRAIN_DEPTH-1:0] probe_mark;
-
   always_comb begin
     probe_mark = '0;
     if (l2_probe_done_i && l2_wait_valid) begin
@@ -360,9 +296,6 @@ module dkt_sdn
   end
 
   // an applied fence completes once every slice has drained it and its probes are done
-  logic report;
-  fence_owner_t report_owner;
-
   dkt_sdn_drain #(
     .OWNER_W(OWNER_W)
   ) u_drain (
@@ -379,14 +312,12 @@ module dkt_sdn
     .report_owner_o(report_owner)
   );
 
-  // tree protocol
-  logic answer;
-  logic [CORE_W-1:0] answer_core;
-  logic [REQ_ID_W-1:0] answer_id;
+  assign local_report = report && report_owner.kind == OWNER_LOCAL;
+  assign tree_report  = report && report_owner.kind == OWNER_TREE;
+  assign own_report   = report && report_owner.kind == OWNER_OWN;
 
-  dkt_sdn_tree #(
-    .TRACK_DEPTH(TRACK_DEPTH)
-  ) u_tree (
+  // tree protocol
+  dkt_sdn_tree u_tree (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .strap_i          (strap_i),
@@ -400,9 +331,9 @@ module dkt_sdn
     .apply_pop_i      (tree_pop),
     .apply_fence_o    (tree_fence),
     .apply_slot_o     (tree_slot),
-    .local_done_i     (report && report_owner.kind == OWNER_TREE),
+    .local_done_i     (tree_report),
     .local_done_slot_i(report_owner.slot),
-    .own_done_i       (report && report_owner.kind == OWNER_OWN),
+    .own_done_i       (own_report),
     .own_done_tag_i   (report_owner.slot[SDN_TAG_W-1:0]),
     .answer_o         (answer),
     .answer_core_o    (answer_core),
@@ -423,10 +354,6 @@ module dkt_sdn
   );
 
   // fence responses, one per core and cycle
-  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] done_grant;
-  logic [NUM_CORES-1:0][REQ_ID_W-1:0] done_index;
-  logic [NUM_CORES-1:0] done_found;
-
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_done
     dkt_find_first #(
       .WIDTH(NUM_REQ_IDS)
@@ -443,7 +370,7 @@ module dkt_sdn
     for (int core = 0; core < NUM_CORES; core++) begin
       done_pending_d[core] = done_pending_d[core] & ~done_grant[core];
     end
-    if (report && report_owner.kind == OWNER_LOCAL) begin
+    if (local_report) begin
       done_pending_d[report_owner.core][report_owner.id] = 1'b1;
     end
     if (answer) begin
@@ -471,13 +398,12 @@ module dkt_sdn
   `DKT_ASSERT(OneProbeKind, !(va_probe_valid_i && gpa_probe_valid_i))
   `DKT_ASSERT(OneGrant, $onehot0(grant))
   `DKT_ASSERT(HeldCoresNotGranted, !hold || grant[NUM_CORES-1:0] == '0)
-  `DKT_ASSERT(
-      LocalDoneNotPending,
-      !(report && report_owner.kind == OWNER_LOCAL) || !done_pending_q[report_owner.core][report_owner.id])
+  `DKT_ASSERT(LocalDoneNotPending,
+              !local_report || !done_pending_q[report_owner.core][report_owner.id])
   `DKT_ASSERT(AnswerNotPending, !answer || !done_pending_q[answer_core][answer_id])
   `DKT_ASSERT(
       AnswerAndLocalDiffer,
-      !(answer && report && report_owner.kind == OWNER_LOCAL && report_owner.core == answer_core && report_owner.id == answer_id))
+      !(answer && local_report && report_owner.core == answer_core && report_owner.id == answer_id))
   `DKT_ASSERT_KNOWN(DoneKnown, fence_done_o)
   `DKT_ASSERT_KNOWN(ReadyKnown, fence_ready_o)
 

@@ -2,11 +2,8 @@
 
 module dkt_sdn_tree
   import dkt_pkg::*;
-#(
-  parameter  int unsigned TRACK_DEPTH  = 32,
-  parameter  int unsigned APPLY_DEPTH  = 4,
-  localparam int unsigned TRACK_SLOT_W = $clog2(TRACK_DEPTH)
-) (
+  import dkt_sdn_pkg::*;
+(
   input logic   clk_i,
   input logic   rst_ni,
   input strap_t strap_i,
@@ -58,61 +55,9 @@ module dkt_sdn_tree
   localparam int unsigned ORDER_SOURCES = NUM_CHILDREN + 1;
   localparam int unsigned OWN_SOURCE = 0;
 
-  typedef struct packed {
-    logic [CORE_W-1:0]   core;
-    logic [REQ_ID_W-1:0] id;
-  } tag_owner_t;
-
-  typedef struct packed {
-    fence_req_t fence;
-    logic [TRACK_SLOT_W-1:0] slot;
-  } apply_entry_t;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic sdn_flit_t request_flit(fence_req_t fence, logic [INST_W-1:0] origin,
-                                             logic [SDN_TAG_W-1:0] fence_tag);
-    sdn_flit_t flit;
-    flit = '0;
-    flit.msg = SDN_MSG_REQUEST;
-    flit.origin = origin;
-    flit.tag = fence_tag;
-    flit.op = fence.op;
-    flit.virt = fence.virt;
-    flit.rs1_x0 = fence.rs1_x0;
-    flit.rs2_x0 = fence.rs2_x0;
-    flit.vmid = fence.vmid;
-    flit.rs2 = fence.rs2;
-    if (fence.op == OP_HFENCE_GVMA) begin
-      flit.page = fence.rs1[GPPN_W+PAGE_OFFSET_W-3:PAGE_OFFSET_W-2];
-    end else begin
-      flit.page = fence.rs1[VPN_W+PAGE_OFFSET_W-1:PAGE_OFFSET_W];
-    end
-    return flit;
-  endfunction
-
-  // the page goes back to the rs1 bits that the decoder reads
-  function automatic fence_req_t apply_fence(sdn_flit_t flit);
-    fence_req_t fence;
-    fence = '0;
-    fence.op = flit.op;
-    fence.rs2 = flit.rs2;
-    fence.rs1_x0 = flit.rs1_x0;
-    fence.rs2_x0 = flit.rs2_x0;
-    fence.virt = flit.virt;
-    fence.vmid = flit.vmid;
-    if (flit.op == OP_HFENCE_GVMA) begin
-      fence.rs1[GPPN_W+PAGE_OFFSET_W-3:PAGE_OFFSET_W-2] = flit.page;
-    end else begin
-      fence.rs1[VPN_W+PAGE_OFFSET_W-1:PAGE_OFFSET_W] = flit.page;
-    end
-    return fence;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // straps
   logic root;
   logic [NUM_CHILDREN-1:0] present;
-  assign root = strap_i.root;
-  assign present = strap_i.child_present;
 
   // links
   logic up_req_valid;
@@ -139,6 +84,66 @@ module dkt_sdn_tree
   logic [NUM_CHILDREN-1:0] down_tx_req_ready;
   sdn_flit_t [NUM_CHILDREN-1:0] down_tx_req_flit;
 
+  // tags
+  logic [SDN_TAGS-1:0] tag_busy_q;
+  logic [SDN_TAGS-1:0] own_complete_q;
+  tag_owner_t [SDN_TAGS-1:0] tag_owner_q;
+  logic [SDN_TAGS-1:0] unused_tag_grant;
+  logic track_answer;
+  logic [SDN_TAG_W-1:0] track_answer_tag;
+
+  // own requests
+  logic own_valid;
+  logic own_pop;
+  logic own_push_ready;
+  sdn_flit_t own_flit;
+  logic [$clog2(SDN_TAGS+1)-1:0] unused_own_count;
+
+  // order at the root
+  logic [ORDER_SOURCES-1:0] order_valid;
+  sdn_flit_t [ORDER_SOURCES-1:0] order_flit;
+  logic [ORDER_SOURCES-1:0] order_grant;
+  logic [$clog2(ORDER_SOURCES)-1:0] order_index;
+  logic order_found;
+  logic order_fire;
+
+  // apply stage
+  logic source_valid;
+  sdn_flit_t source_flit;
+  logic source_own;
+  logic apply_room;
+  logic apply_push_ready;
+  logic apply_fire;
+  logic track_full;
+  logic [TRACK_SLOT_W-1:0] track_slot;
+  logic [$clog2(APPLY_DEPTH+1)-1:0] unused_apply_count;
+  apply_entry_t apply_entry;
+  apply_entry_t apply_push;
+
+  // acks and dones
+  logic ack_valid;
+  logic ack_ready;
+  sdn_flit_t ack_flit;
+  logic [NUM_CHILDREN-1:0] done_valid;
+  logic [NUM_CHILDREN-1:0] done_ready;
+  sdn_flit_t [NUM_CHILDREN-1:0] done_flit;
+  logic [NUM_CHILDREN-1:0] child_ack;
+  logic parent_done;
+
+  // restart hold
+  logic [NUM_CHILDREN-1:0] child_hold_valid;
+  logic [NUM_CHILDREN-1:0] child_hold;
+  logic hold_up_valid;
+  logic hold_up_ready;
+  logic hold_up;
+  logic [NUM_CHILDREN-1:0] hold_down_valid;
+  logic [NUM_CHILDREN-1:0] hold_down_ready;
+  logic hold_down;
+
+  assign root = strap_i.root;
+  assign present = strap_i.child_present;
+
+  // links
   dkt_sdn_link_rx #(
     .REQ_MSG(SDN_MSG_APPLY),
     .RSP_MSG(SDN_MSG_DONE)
@@ -206,12 +211,6 @@ module dkt_sdn_tree
   end
 
   // tags of own broadcast fences
-  logic [SDN_TAGS-1:0] tag_busy_q;
-  logic [SDN_TAGS-1:0] own_complete_q;
-  tag_owner_t [SDN_TAGS-1:0] tag_owner_q;
-  logic [SDN_TAGS-1:0] unused_tag_grant;
-  logic track_answer;
-  logic [SDN_TAG_W-1:0] track_answer_tag;
 
   dkt_find_first #(
     .WIDTH(SDN_TAGS)
@@ -247,11 +246,6 @@ module dkt_sdn_tree
   assign answer_id_o = tag_owner_q[track_answer_tag].id;
 
   // own requests, never more than the tags
-  logic own_valid;
-  logic own_pop;
-  logic own_push_ready;
-  sdn_flit_t own_flit;
-  logic [$clog2(SDN_TAGS+1)-1:0] unused_own_count;
 
   dkt_fifo #(
     .WIDTH($bits(sdn_flit_t)),
@@ -270,12 +264,6 @@ module dkt_sdn_tree
   );
 
   // requests toward the root, or into the order at the root
-  logic [ORDER_SOURCES-1:0] order_valid;
-  sdn_flit_t [ORDER_SOURCES-1:0] order_flit;
-  logic [ORDER_SOURCES-1:0] order_grant;
-  logic [$clog2(ORDER_SOURCES)-1:0] order_index;
-  logic order_found;
-  logic order_fire;
 
   always_comb begin
     order_valid[OWN_SOURCE] = own_valid;
@@ -299,17 +287,6 @@ module dkt_sdn_tree
   );
 
   // apply stage, fed by the order at the root and by the parent elsewhere
-  logic source_valid;
-  sdn_flit_t source_flit;
-  logic source_own;
-  logic apply_room;
-  logic apply_push_ready;
-  logic apply_fire;
-  logic track_full;
-  logic [TRACK_SLOT_W-1:0] track_slot;
-  logic [$clog2(APPLY_DEPTH+1)-1:0] unused_apply_count;
-  apply_entry_t apply_entry;
-  apply_entry_t apply_push;
 
   assign source_valid = root ? order_found : up_req_valid;
   assign source_flit = root ? order_flit[order_index] : up_req_flit;
@@ -355,16 +332,8 @@ module dkt_sdn_tree
   assign apply_slot_o  = apply_entry.slot;
 
   // ack and done tracking
-  logic ack_valid;
-  logic ack_ready;
-  sdn_flit_t ack_flit;
-  logic [NUM_CHILDREN-1:0] done_valid;
-  logic [NUM_CHILDREN-1:0] done_ready;
-  sdn_flit_t [NUM_CHILDREN-1:0] done_flit;
-  logic [NUM_CHILDREN-1:0] child_ack;
-  logic parent_done;
 
-  assign parent_done = up_rsp_valid && up_rsp_flit.msg == SDN_MSG_DONE;
+  assign parent_done   = up_rsp_valid && up_rsp_flit.msg == SDN_MSG_DONE;
   for (genvar child = 0; child < NUM_CHILDREN; child++) begin : g_ack
     assign child_ack[child] = down_rsp_valid[child] && down_rsp_flit[child].msg == SDN_MSG_ACK;
   end
@@ -400,14 +369,6 @@ module dkt_sdn_tree
   );
 
   // restart hold across the tree
-  logic [NUM_CHILDREN-1:0] child_hold_valid;
-  logic [NUM_CHILDREN-1:0] child_hold;
-  logic hold_up_valid;
-  logic hold_up_ready;
-  logic hold_up;
-  logic [NUM_CHILDREN-1:0] hold_down_valid;
-  logic [NUM_CHILDREN-1:0] hold_down_ready;
-  logic hold_down;
 
   for (genvar child = 0; child < NUM_CHILDREN; child++) begin : g_hold
     assign child_hold_valid[child] = down_rsp_valid[child]
@@ -440,15 +401,6 @@ module dkt_sdn_tree
   end
 
   // response class on each link, hold changes first
-  function automatic sdn_flit_t hold_flit(logic [INST_W-1:0] origin, logic level);
-    sdn_flit_t flit;
-    flit = '0;
-    flit.msg = SDN_MSG_HOLD;
-    flit.origin = origin;
-    flit.hold = level;
-    return flit;
-  endfunction
-
   assign up_tx_rsp_valid = hold_up_valid || ack_valid;
   assign up_tx_rsp_flit = hold_up_valid ? hold_flit(strap_i.instance_id, hold_up) : ack_flit;
   assign hold_up_ready = up_tx_rsp_ready;
