@@ -36,13 +36,16 @@ module dkt_sdn_drain
   logic [NUM_CORES-1:0][PTR_W-1:0] slice_q;
   logic [PTR_W-1:0] write_q;
   logic [PTR_W-1:0] head_q;
+  logic [DRAIN_DEPTH-1:0] complete;
+  logic [DRAIN_DEPTH-1:0] report_grant;
+  logic [INDEX_W-1:0] report_index;
+  logic [INDEX_W-1:0] head_index;
+  logic retire;
 
   assign alloc_index_o = write_q[INDEX_W-1:0];
   assign count_o = COUNT_W'(write_q - head_q);
 
   // an entry completes when every slice has drained it and its probes are done
-  logic [DRAIN_DEPTH-1:0] complete;
-
   for (genvar entry = 0; entry < DRAIN_DEPTH; entry++) begin : g_entry
     logic all_parts;
     dkt_all_done #(
@@ -53,9 +56,6 @@ module dkt_sdn_drain
     );
     assign complete[entry] = valid_q[entry] && !reported_q[entry] && all_parts;
   end
-
-  logic [DRAIN_DEPTH-1:0] report_grant;
-  logic [INDEX_W-1:0] report_index;
 
   dkt_rr_arb #(
     .WIDTH(DRAIN_DEPTH)
@@ -72,8 +72,6 @@ module dkt_sdn_drain
   assign report_owner_o = owner_q[report_index];
 
   // in-order retire of reported entries
-  logic retire;
-  logic [INDEX_W-1:0] head_index;
   assign head_index = head_q[INDEX_W-1:0];
   assign retire = head_q != write_q && reported_q[head_index];
 

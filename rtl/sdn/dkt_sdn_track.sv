@@ -65,6 +65,14 @@ module dkt_sdn_track
   logic [NUM_CHILDREN-1:0][PTR_W-1:0] child_ack_q;
   logic [NUM_CHILDREN-1:0][PTR_W-1:0] child_done_q;
   logic [PTR_W-1:0] done_level;
+  track_entry_t head;
+  logic head_pending;
+  logic [NUM_CHILDREN:0] head_parts;
+  logic head_complete;
+  logic ack_fire;
+  track_entry_t done_entry;
+  logic [NUM_CHILDREN-1:0] done_fire;
+  logic free_fire;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [TRACK_SLOT_W-1:0] slot_of(logic [PTR_W-1:0] pointer);
@@ -85,12 +93,6 @@ module dkt_sdn_track
   assign full_o = (write_q ^ free_q) == {1'b1, {TRACK_SLOT_W{1'b0}}};
 
   // ack head: local apply and every present child
-  track_entry_t head;
-  logic head_pending;
-  logic [NUM_CHILDREN:0] head_parts;
-  logic head_complete;
-  logic ack_fire;
-
   assign head = entry_q[slot_of(ack_q)];
   assign head_pending = ack_q != write_q;
 
@@ -116,7 +118,6 @@ module dkt_sdn_track
   assign done_level = root_i ? ack_q : done_q;
 
   // origin answer, at the root on completion and elsewhere on the done
-  track_entry_t done_entry;
   assign done_entry = entry_q[slot_of(done_q)];
 
   always_comb begin
@@ -132,8 +133,6 @@ module dkt_sdn_track
   end
 
   // dones toward the children, in apply order
-  logic [NUM_CHILDREN-1:0] done_fire;
-
   for (genvar child = 0; child < NUM_CHILDREN; child++) begin : g_done
     assign done_valid_o[child] = child_present_i[child] && child_done_q[child] != done_level;
     assign done_flit_o[child] = response(SDN_MSG_DONE, entry_q[slot_of(child_done_q[child])]);
@@ -141,7 +140,6 @@ module dkt_sdn_track
   end
 
   // an entry leaves once its done has gone to every present child
-  logic free_fire;
   always_comb begin
     free_fire = free_q != done_level;
     for (int child = 0; child < NUM_CHILDREN; child++) begin
@@ -194,9 +192,12 @@ module dkt_sdn_track
   logic [PTR_W-1:0] live_count;
   logic [PTR_W-1:0] ack_count;
   logic [PTR_W-1:0] level_count;
-  assign live_count  = write_q - free_q;
-  assign ack_count   = ack_q - free_q;
+  logic done_matches;
+  assign live_count = write_q - free_q;
+  assign ack_count = ack_q - free_q;
   assign level_count = done_level - free_q;
+  assign done_matches = parent_done_flit_i.origin == done_entry.origin &&
+      parent_done_flit_i.tag == done_entry.tag;
 
   `DKT_ASSERT(TableNoOverflow, 32'(live_count) <= DEPTH)
   `DKT_ASSERT(AckBehindWrite, ack_count <= live_count)
@@ -224,9 +225,7 @@ module dkt_sdn_track
   end
   `DKT_ASSERT(DoneNotAtRoot, !(root_i && parent_done_i))
   `DKT_ASSERT(DoneHasAck, !parent_done_i || done_q != ack_q)
-  `DKT_ASSERT(
-      DoneInOrder,
-      !parent_done_i || (parent_done_flit_i.origin == done_entry.origin && parent_done_flit_i.tag == done_entry.tag))
+  `DKT_ASSERT(DoneInOrder, !parent_done_i || done_matches)
   `DKT_ASSERT(PushNotFull, !push_i || !full_o)
   `DKT_ASSERT(LocalDoneLive, !local_done_i || !local_done_q[local_done_slot_i])
 
