@@ -12,14 +12,14 @@ module dkt_sdn_relookup
   input l2_req_t [NUM_CORES-1:0] l2_req_i,
 
   // miss slots that are not free
-  // verilator lint_off UNUSEDSIGNAL
+  /* verilator lint_off UNUSEDSIGNAL */
   input ctx_ref_t [NUM_SLOTS-1:0] slot_ref_i,
-  // verilator lint_on UNUSEDSIGNAL
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // walk results, and the walkers' own hold, which joins the one raised here
-  // verilator lint_off UNUSEDSIGNAL
+  /* verilator lint_off UNUSEDSIGNAL */
   input  walk_bcast_t walk_bcast_i,
-  // verilator lint_on UNUSEDSIGNAL
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic        walk_hold_i,
   output logic        restart_hold_o
 );
