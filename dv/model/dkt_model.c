@@ -83,6 +83,7 @@ typedef struct {
   int instance;
   bool context;
   int64_t handshake;
+  int64_t effect;
   int64_t answer;
 } fence_t;
 
@@ -1056,6 +1057,7 @@ int dkt_model_fence_issue(int instance, const dkt_request *req, int64_t cycle) {
   f->instance = instance;
   f->context = context_fence(req);
   f->handshake = cycle;
+  f->effect = f->context ? cycle + 2 : -1;
   f->answer = -1;
   for (uint32_t v = 1; v <= model.version; v++) {
     tracked_t *t = &model.tracked[v];
@@ -1071,6 +1073,20 @@ int dkt_model_fence_issue(int instance, const dkt_request *req, int64_t cycle) {
 
 void dkt_model_fence_answer(int fence, int64_t cycle) {
   if (fence >= 0 && fence < model.fence_count && model.fences[fence].answer < 0) model.fences[fence].answer = cycle;
+}
+
+// A context fence that meets an epoch floor is parked and takes effect at a retry that the ports
+// do not show, so it binds from its answer until the testbench reports that retry.
+void dkt_model_fence_parked(int fence) {
+  if (fence >= 0 && fence < model.fence_count && model.fences[fence].context) model.fences[fence].effect = -1;
+}
+
+void dkt_model_fence_effect(int fence, int64_t cycle) {
+  if (fence >= 0 && fence < model.fence_count && model.fences[fence].context) model.fences[fence].effect = cycle;
+}
+
+int64_t dkt_model_fence_effect_cycle(int fence) {
+  return fence >= 0 && fence < model.fence_count ? model.fences[fence].effect : -1;
 }
 
 int dkt_model_fence_count(void) { return model.fence_count; }
@@ -1096,11 +1112,16 @@ int dkt_model_covering_fence(uint32_t version) {
   return model.tracked[version].fences[0];
 }
 
-// a context fence binds its own instance from its handshake plus two, and every fence binds each
-// instance it reaches from its answer on, because an old answer must be accepted before that
+// a context fence binds its own instance from the cycle it takes effect (its handshake plus two,
+// or its retry plus two when it was parked), and every fence binds each instance it reaches from
+// its answer on, because an old answer must be accepted before that
+static bool binds_early(const fence_t *f, int instance, int64_t accept) {
+  return f->context && f->instance == instance && f->effect >= 0 && accept >= f->effect;
+}
+
 static bool fence_binds(const fence_t *f, int instance, int64_t accept, int64_t answer) {
   if (!f->req.broadcast && f->instance != instance) return false;
-  if (f->context && f->instance == instance && accept >= f->handshake + 2) return true;
+  if (binds_early(f, instance, accept)) return true;
   return f->answer >= 0 && answer >= f->answer;
 }
 
@@ -1151,12 +1172,14 @@ static void explain_binding(int instance, int64_t accept, int64_t answer, uint32
     for (int k = 0; k < t->fence_count; k++) {
       const fence_t *f = &model.fences[t->fences[k]];
       if (!fence_binds(f, instance, accept, answer)) continue;
-      bool early = f->context && f->instance == instance && accept >= f->handshake + 2;
+      bool early = binds_early(f, instance, accept);
+      const char *through = !early                          ? "its answer"
+                            : f->effect == f->handshake + 2 ? "its handshake plus two"
+                                                            : "its retry plus two";
       printf("  model: change %u at %014llx bound by fence %d (op %d rs1_x0 %d rs2_x0 %d broadcast %d, instance %d, "
-             "handshake %lld, answer %lld) through %s\n",
+             "handshake %lld, effect %lld, answer %lld) through %s\n",
              v, (unsigned long long)t->addr, t->fences[k], f->req.op, f->req.rs1_x0, f->req.rs2_x0, f->req.broadcast,
-             f->instance, (long long)f->handshake, (long long)f->answer,
-             early ? "its handshake plus two" : "its answer");
+             f->instance, (long long)f->handshake, (long long)f->effect, (long long)f->answer, through);
       shown++;
       break;
     }

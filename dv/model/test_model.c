@@ -578,6 +578,48 @@ static void test_fence_binding(void) {
   CHECK(expected.status == RESP_PAGE_FAULT);
 }
 
+// a parked context fence binds from its retry plus two, and from its answer while the retry is unknown
+static void test_parked_binding(void) {
+  dkt_model_init(93, 0, 0);
+  int vs = make_vm(MODE_SV39, MODE_SV39, 23, 8, SIZE_4K);
+  uint64_t va = dkt_model_map_random(vs, SIZE_4K, LEAF_RWXAD);
+  dkt_model_cover(vs, va, SIZE_4K, G_LEAF);
+  dkt_model_seal();
+  dkt_request req = space_request(vs, va, ACC_STORE);
+  dkt_response old = run(&req), expected;
+  uint32_t version;
+  uint64_t addr = dkt_model_pte_addr(vs, va, 0);
+  dkt_model_poke(addr, dkt_model_peek(addr) & ~PTE_W);
+
+  dkt_request fence = req;
+  fence.op = OP_HFENCE_VVMA;
+  fence.rs1_x0 = true;
+  fence.rs2_x0 = false;
+  fence.rs2 = (uint32_t)((req.satp >> 44) & 0xffff);
+  int parked = dkt_model_fence_issue(0, &fence, 100);
+  CHECK(dkt_model_fence_effect_cycle(parked) == 102);
+  dkt_model_fence_parked(parked);
+  CHECK(dkt_model_fence_effect_cycle(parked) == -1);
+  CHECK(dkt_model_check(0, &req, 102, 130, &old, &expected, &version) == 1);
+  CHECK(dkt_model_check(0, &req, 400, 430, &old, &expected, &version) == 1);
+
+  // the retry taken in cycle 498 takes effect in 500
+  dkt_model_fence_effect(parked, 500);
+  CHECK(dkt_model_check(0, &req, 499, 530, &old, &expected, &version) == 1);
+  CHECK(dkt_model_check(0, &req, 500, 530, &old, &expected, &version) == -1);
+  CHECK(dkt_model_check(1, &req, 500, 530, &old, &expected, &version) == 1);
+  dkt_model_fence_answer(parked, 540);
+  CHECK(dkt_model_check(0, &req, 480, 540, &old, &expected, &version) == -1);
+
+  // an address fence takes no effect cycle
+  fence.rs1_x0 = false;
+  fence.rs1 = va;
+  int address = dkt_model_fence_issue(0, &fence, 600);
+  CHECK(dkt_model_fence_effect_cycle(address) == -1);
+  dkt_model_fence_effect(address, 602);
+  CHECK(dkt_model_fence_effect_cycle(address) == -1);
+}
+
 // a walk may read a new vs leaf and still use a g leaf whose earlier change is not yet bound
 static void test_mixed_entries(void) {
   dkt_model_init(92, 0, 0);
@@ -684,6 +726,7 @@ int dkt_model_self_test(void) {
   test_pbmt_and_range();
   test_versions_and_fences();
   test_fence_binding();
+  test_parked_binding();
   test_mixed_entries();
   test_world();
   printf("model self-test: %d checks, %d failures\n", checks, failures);

@@ -10,7 +10,7 @@ extern "C" {
 #endif
 
 enum { MAX_INSTANCES = 8, NUM_WALKERS = 16, CTX_ENTRIES = 128, MAX_SLICES = 8, LOOKUPS = 256 };
-enum { HELD_FILLS = 8, VPN_BITS = 38 };
+enum { HELD_FILLS = 8, VPN_BITS = 38, PARKED_LIMIT = 32 };
 enum { KIND_L1 = 0, KIND_L2 = 1, KIND_HUGE = 2, KIND_VSWC = 3, KIND_GTLB = 4, KIND_GWC = 5 };
 enum { STATUS_UNKNOWN = 0, STATUS_APPLIED = 1, STATUS_BLOCKED = 2 };
 
@@ -88,6 +88,8 @@ static int unit_count;
 static int unit_capacity;
 static unsigned char *statuses;
 static int status_capacity;
+static int parked[MAX_INSTANCES][PARKED_LIMIT];
+static int parked_count[MAX_INSTANCES];
 static int errors;
 static long long live_writes[6];
 static long long dead_writes[6];
@@ -209,6 +211,56 @@ static slice_t *slice_of(int unit, bool own, long long stamp) {
 void tb_arrays_reset(int unit) {
   if (unit < 0 || unit >= unit_count || units[unit].instance < 0) return;
   clear_instance(&instances[units[unit].instance]);
+  parked_count[units[unit].instance] = 0;
+}
+
+static bool same_fence(const dkt_request *a, const dkt_request *b) {
+  return a->op == b->op && a->rs1 == b->rs1 && a->rs2 == b->rs2 && a->rs1_x0 == b->rs1_x0 && a->rs2_x0 == b->rs2_x0 &&
+         a->virt == b->virt && a->broadcast == b->broadcast && a->satp == b->satp && a->hgatp == b->hgatp;
+}
+
+// an apply of another instance's broadcast fence may be in the fence unit
+static bool remote_broadcast_open(int id) {
+  for (int f = dkt_model_fence_count() - 1; f >= 0; f--) {
+    int owner;
+    dkt_request req;
+    int64_t handshake, answer;
+    dkt_model_fence_info(f, &owner, &req, &handshake, &answer);
+    if (owner != id && req.broadcast && answer < 0) return true;
+  }
+  return false;
+}
+
+// An applied status that follows no core fence handshake is a retry, or an apply from the tree.
+// It binds the parked fences only when they are alike, so that it cannot belong to another
+// register's park entry, and when no apply can be in the fence unit. Otherwise they keep binding
+// from their answers.
+static void retry_applied(int id, long long cycle) {
+  int kept = 0;
+  for (int k = 0; k < parked_count[id]; k++) {
+    int owner;
+    dkt_request req;
+    int64_t handshake, answer;
+    dkt_model_fence_info(parked[id][k], &owner, &req, &handshake, &answer);
+    if (answer < 0) parked[id][kept++] = parked[id][k];
+  }
+  parked_count[id] = kept;
+  if (kept == 0 || remote_broadcast_open(id)) return;
+
+  dkt_request first;
+  for (int k = 0; k < kept; k++) {
+    int owner;
+    dkt_request req;
+    int64_t handshake, answer;
+    dkt_model_fence_info(parked[id][k], &owner, &req, &handshake, &answer);
+    if (k == 0) first = req;
+    if (!same_fence(&first, &req)) return;
+  }
+  for (int k = 0; k < kept; k++) {
+    dkt_model_fence_effect(parked[id][k], cycle);
+    statuses[parked[id][k]] = STATUS_APPLIED;
+  }
+  parked_count[id] = 0;
 }
 
 // fence status of the fence unit, two cycles after a core fence handshake
@@ -224,14 +276,21 @@ void tb_arrays_status(int unit, long long cycle, int blocked) {
     memset(statuses + status_capacity, 0, (size_t)(capacity - status_capacity));
     status_capacity = capacity;
   }
+  bool matched = false;
   for (int f = count - 1; f >= 0; f--) {
     int owner;
     dkt_request req;
     int64_t handshake, answer;
     dkt_model_fence_info(f, &owner, &req, &handshake, &answer);
     if (handshake < cycle - 2) break;
-    if (owner == id && handshake == cycle - 2) statuses[f] = blocked ? STATUS_BLOCKED : STATUS_APPLIED;
+    if (owner != id || handshake != cycle - 2) continue;
+    matched = true;
+    statuses[f] = blocked ? STATUS_BLOCKED : STATUS_APPLIED;
+    if (!blocked) continue;
+    dkt_model_fence_parked(f);
+    if (parked_count[id] < PARKED_LIMIT) parked[id][parked_count[id]++] = f;
   }
+  if (!matched && !blocked) retry_applied(id, cycle);
 }
 
 static int shift_of(int size) {
@@ -290,7 +349,8 @@ static int first_fence_from(int64_t handshake) {
 }
 
 // A fence took effect in this instance no earlier than two cycles after its handshake, and
-// surely at that cycle when its own instance reported it applied, otherwise by its answer.
+// surely at that cycle when its own instance reported it applied, at its retry when it was
+// parked and the retry is known, otherwise by its answer.
 static void check(int id, const entry_t *e, int64_t started, int64_t written, long long stamp, const char *origin) {
   int count = dkt_model_fence_count();
   for (int f = first_fence_from(started - 2); f < count; f++) {
@@ -301,7 +361,8 @@ static void check(int id, const entry_t *e, int64_t started, int64_t written, lo
     if (handshake >= written) break;
     if (owner != id && !req.broadcast) continue;
     int64_t low = handshake + 2;
-    int64_t high = owner == id && f < status_capacity && statuses[f] == STATUS_APPLIED ? low : answer;
+    int64_t effect = dkt_model_fence_effect_cycle(f);
+    int64_t high = owner == id && f < status_capacity && statuses[f] == STATUS_APPLIED && effect >= 0 ? effect : answer;
     if (started > low || high < 0 || high >= written || !covers(&req, e)) continue;
 
     char text[768];
