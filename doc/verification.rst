@@ -37,7 +37,15 @@ reads, because each entry may show its old or new value until a fence binds
 its change. A walk can then use a new VS leaf together with a cached G-stage
 translation whose earlier change is still free. A context fence
 (rs1 x0, or any hfence.gvma) binds the requests of its own instance
-handshaken two or more cycles after it. Every fence binds each response
+handshaken two or more cycles after it. A context fence that dkt_ctx reports
+blocked two cycles after its handshake is parked instead, and it binds only
+from its answer until its retry is seen, which is an applied status
+(``fence_status_valid_o`` without ``fence_blocked_o``) two cycles after a
+cycle with no core fence handshake. From that status cycle on the retry
+binds every parked fence of the instance, provided they all carry the same
+operands and no broadcast fence of another instance is open, because the
+status does not say which park entry or tree apply it belongs to. Otherwise
+the parked fences keep binding from their answers. Every fence binds each response
 accepted in or after the cycle in which the fence's own response is
 accepted, which also covers address fences and the rule on old answers
 after retirement. A response that matches only a version that a bound fence
@@ -367,22 +375,26 @@ changed.
        it must see the old leaf, and the VMID epochs must step more than
        twice as often as the fences alone can make them.
    * - floor_park
-     - Cores 0 to 2 keep one 4K bank busy with L2 hits of one VM (128 pages
-       that share VA bits 16 and 12), which starves the scrubber until it
-       turns urgent. Cores 3 and 4 each keep one walk of a second VM in
-       flight (VS Sv39 2M leaves over a bare G stage, so two reads per
-       walk), and core 7 sends hfence.vvma x0 with that VM's ASID every 36
-       cycles, one at a time, so the walks that a fence restarts fill under
-       the new context epoch before the next fence. Cores 5 and 6 measure
-       context fences of a third VM (hfence.vvma x0 with its ASID and
-       hfence.gvma x0 with its VMID, in turn) after a leaf change, as
-       fence_burst does. A monitor on the context-table ports counts context
-       epoch steps and blocked fence statuses. The test stops once two
-       fences of the second VM have been parked and answered, or after 4,000
-       fences. It fails when no fence was parked, when a fence of the third
-       VM takes effect later than t+2, or when none of them is handshaken
-       and answered while a fence is parked. Memory answers in 1 or 2
-       cycles.
+     - Cores 0 to 2 send address fences of one VM (hfence.vvma with a VA and
+       its ASID, up to 8 outstanding on each core) to 64 pages whose VA bits
+       16 and 12 are clear, so one 4K bank of the L2 takes a probe nearly
+       every cycle. The probes hold back every scrub set of that bank that
+       is not urgent and make every urgent one wait for its age. Core 7
+       sends hfence.vvma x0 with ASID 0 to a second VM, whose VS stage is
+       bare and whose G-stage leaves stay in the G-TLB, so its walks read no
+       memory. Two cycles after each such fence, cores 3 and 4 each look up
+       a page of that VM (VA bits 16 and 12 set, another bank), and the next
+       fence follows the first answer, so nearly every fence advances the
+       context epoch. Cores 5 and 6 measure context fences of a third VM
+       (hfence.vvma x0 with its ASID and hfence.gvma x0 with its VMID, in
+       turn) after a leaf change, as fence_burst does. Monitors on the ports
+       of dkt_ctx count context epoch steps, blocked fence statuses and
+       sweeps (``sweep_start_i`` to ``sweep_done_i``). The test stops once
+       two fences of the second VM have been parked and answered, or after
+       4,000 fences. It fails when no fence was parked, when a fence of the
+       third VM takes effect later than t+2, or when none of them is
+       handshaken and answered while a fence is parked. Memory answers in 1
+       or 2 cycles.
 
 Array writes
 ------------
@@ -430,9 +442,10 @@ still in flight. A fence handshaken in cycle t takes effect at the closing
 edge of cycle t+2. It counts as effective before a write in cycle w when
 t+2 < w and dkt_ctx reported it applied in cycle t+2 (``fence_status_valid_o``
 without ``fence_blocked_o``), or when its answer was accepted before w. A
-fence that met an epoch floor, and the apply of a broadcast fence in another
-instance, take effect at a cycle that the ports do not show, so only their
-answer bounds it.
+fence that met an epoch floor counts from the status of its retry when the
+scoreboard binds it there, as described above, and otherwise from its
+answer. The apply of a broadcast fence in another instance takes effect at a
+cycle that the ports do not show, so only its answer bounds it.
 
 A walk is taken to have started before the fence when its walker was
 allocated (``start_valid_i`` and ``start_ready_o`` of dkt_walk) and made its
@@ -778,7 +791,8 @@ A tree run shows up to 10,000 error lines, so that a known issue is matched
 against every error that the run found.
 
 The scoreboards check translations against the model. A context fence binds
-its own instance for requests handshaken two or more cycles after it, and
+its own instance for requests handshaken two or more cycles after it, or
+after its retry when it was parked, and
 every fence binds each instance it reaches for responses accepted from its
 answer on. The model decides which table changes a fence covers.
 
@@ -1016,14 +1030,32 @@ Two meetings are not shown in full at the ports. No test makes a fence
 meet an epoch floor at the top level, so that row rests on the unit test
 of dkt_ctx. floor_park is written to do so and fails on seeds 1 to 3,
 listed in ``dv/known_issues.txt``. On each seed the second VM's context
-epoch stepped 3,922 to 3,940 times in 4,000 fences over about 192,000
-cycles (one step every 49 cycles) and wrapped 15 times, and no fence status
-was blocked. The 1,128 or 1,129 fences of the third VM each took effect by
-t+2 and were answered within 7 cycles. Each step needs a fill under the
-current epoch, so the epoch moves at most once per walk. An urgent sweep
-ends within 128 x 12 + SCRUB_LATENCY + 1 cycles of its start, and the
-scrubber stays urgent from a half-used window on, so a park needs about 127
-steps within two urgent sweeps, one step every 24 cycles or less.
+epoch stepped 3,920 to 3,938 times in 4,000 fences over about 110,000
+cycles (one step every 28 cycles) and wrapped 15 times, and no fence status
+was blocked. About 100,600 address fences of the first VM were handshaken
+meanwhile (0.92 per cycle), 53 or 54 sweeps ended, and the longest took
+3,097 to 3,201 cycles from ``sweep_start`` to ``sweep_done``. The 573 or 574
+fences of the third VM each took effect by t+2 and were answered within 12
+cycles.
+
+A park needs the epoch to come within one step of its floor, 255 steps
+above it. The floor is the epoch at the start of the sweep before the
+current one, and the scrubber turns urgent once 128 steps have been made
+above it, after which the sweep ends within U = 128 x 12 + SCRUB_LATENCY + 1
+= 1,541 cycles. With one step every s cycles, a sweep that turns urgent
+after its start began with the U/s steps of the urgent sweep before it
+already above its floor, so the epoch reaches at most 128 + U/s steps above
+the floor, and a park needs s of 12 cycles or less. Only when the epoch
+stood still for a whole sweep before a burst does it reach 128 + 2U/s, which
+needs s of 24 cycles or less. Each step needs a fill under
+the current epoch from a walk that makes its first step after the fence took
+effect. In floor_park such a walk reads no memory, and its lookup, handshaken
+at t+2, is answered 23 cycles later. In a separate run, not part of the
+testbench, that watched the urgent signal of the scrubber, the urgent part of
+each sweep lasted 630 to 1,050 cycles under the probe stream, so the burst
+would need a step every 10 to 16 cycles. Runs that sent the lookups up to 10
+cycles before the fence took effect, or that added lookups of the first VM
+to the probe stream, stepped less often (one step every 32 cycles or more).
 
 meet_context_evict shows that context fences keep their bound while the
 tables overflow, but an eviction in the cycle after a fence handshake cannot

@@ -1,9 +1,10 @@
-// one context's epoch driven onto its floor while one L2 bank is kept busy, with other fences going on
+// one context's epoch driven onto its floor while address fences of another vm keep one L2 bank
+// busy, with fences of a third vm going on
 class tb_floor_park_test extends tb_fence_base;
-  localparam int BUSY_PAGES = 128;
+  localparam int FLOOD_PAGES = 64;
   localparam int FLOOR_PAGES = 16;
-  localparam int FIRST_BUSY_CORE = 0;
-  localparam int LAST_BUSY_CORE = 2;
+  localparam int FIRST_FLOOD_CORE = 0;
+  localparam int LAST_FLOOD_CORE = 2;
   localparam int FIRST_FILL_CORE = 3;
   localparam int LAST_FILL_CORE = 4;
   localparam int CHECK_CORE = 5;
@@ -13,21 +14,20 @@ class tb_floor_park_test extends tb_fence_base;
 
   int floor_vs;
   int floor_g;
-  int busy_vs;
-  int busy_g;
+  int flood_vs;
+  int flood_g;
   int other_vs;
   int other_g;
   longint unsigned floor_page[FLOOR_PAGES];
-  longint unsigned busy_page[BUSY_PAGES];
+  longint unsigned flood_page[FLOOD_PAGES];
   longint unsigned other_page;
 
   // plusargs
   int parks_wanted;
   int fence_limit;
-  int period;
+  int fence_gap;
+  int flood_depth;
   int other_gap;
-  int floor_leaf;
-  int floor_g_mode;
 
   bit running;
   bit parked_now;
@@ -36,6 +36,7 @@ class tb_floor_park_test extends tb_fence_base;
   int floor_fences;
   int parked_fences;
   longint park_wait_max;
+  longint flood_fences;
 
   // fences of the other vm
   int other_fences;
@@ -48,15 +49,15 @@ class tb_floor_park_test extends tb_fence_base;
     super.new(test_env);
     parks_wanted = 2;
     fence_limit = 4000;
-    period = 36;
+    fence_gap = 0;
+    flood_depth = 8;
     other_gap = 40;
-    floor_leaf = PAGE_2M;
-    floor_g_mode = 0;
     running = 1'b0;
     parked_now = 1'b0;
     floor_fences = 0;
     parked_fences = 0;
     park_wait_max = 0;
+    flood_fences = 0;
     other_fences = 0;
     other_during_park = 0;
     other_done_during_park = 0;
@@ -67,10 +68,9 @@ class tb_floor_park_test extends tb_fence_base;
   virtual function void configure();
     void'($value$plusargs("parks=%d", parks_wanted));
     void'($value$plusargs("fence_limit=%d", fence_limit));
-    void'($value$plusargs("period=%d", period));
+    void'($value$plusargs("fence_gap=%d", fence_gap));
+    void'($value$plusargs("flood_depth=%d", flood_depth));
     void'($value$plusargs("other_gap=%d", other_gap));
-    void'($value$plusargs("floor_leaf=%d", floor_leaf));
-    void'($value$plusargs("floor_g_mode=%d", floor_g_mode));
   endfunction
 
   function void map_page(int vs, longint unsigned va, longint unsigned gpa, int size, string what);
@@ -78,40 +78,30 @@ class tb_floor_park_test extends tb_fence_base;
       tb_log::error({"test setup: ", what});
   endfunction
 
-  // The busy pages share VA bits 16 and 12, so they meet in one 4K bank, and the floor pages
-  // take another combination of those bits, so their lookups and fills go to another bank.
+  // Every page lies in one 2M region. The flood pages have VA bits 16 and 12 clear and the floor
+  // pages have both set, so their 4K entries sit in two different banks of the L2.
   virtual function void build();
     longint unsigned region = 64'h1_0000_0000;
     longint unsigned gpa = 64'h2_0000_0000;
-    int count = 0;
+    longint unsigned hpa = 64'h3_0000_0000;
+    int flood_count = 0;
+    int floor_count = 0;
 
-    busy_vs = guest_space(9, 9, PAGE_4K, busy_g);
-    for (int index = 0; index < 512 && count < BUSY_PAGES; index++) begin
+    flood_vs = guest_space(9, 8, PAGE_4K, flood_g);
+    floor_vs = guest_space(9, 0, PAGE_4K, floor_g);
+    for (int index = 0; index < 512; index++) begin
       longint unsigned va = region | (longint'(index) << 12);
-      if (va[16] || va[12]) continue;
-      busy_page[count] = va;
-      map_page(busy_vs, va, gpa + (longint'(count) << 12), PAGE_4K, "busy page");
-      count++;
-    end
-
-    // A superpage leaf over a bare G stage shortens each walk of the floor vm, which sets how
-    // fast its epoch can move. A 4K floor page takes bits that keep it out of the busy bank.
-    floor_vs = guest_space(floor_g_mode, 8, PAGE_4K, floor_g);
-    if (floor_leaf == PAGE_4K) begin
-      count = 0;
-      for (int index = 0; index < 512 && count < FLOOR_PAGES; index++) begin
-        longint unsigned va = region | (longint'(index) << 12);
-        if (!va[16] || !va[12]) continue;
-        floor_page[count] = va;
-        map_page(floor_vs, va, gpa + (longint'(count) << 12), PAGE_4K, "floor page");
-        count++;
+      if (!va[16] && !va[12] && flood_count < FLOOD_PAGES) begin
+        flood_page[flood_count] = va;
+        map_page(flood_vs, va, gpa + (longint'(flood_count) << 12), PAGE_4K, "flood page");
+        flood_count++;
       end
-    end else begin
-      int shift = floor_leaf == PAGE_1G ? 30 : 21;
-      for (int index = 0; index < FLOOR_PAGES; index++) begin
-        floor_page[index] = (longint'(index) + 64'h10) << shift;
-        map_page(floor_vs, floor_page[index], (longint'(index) + 64'h20) << shift, floor_leaf,
-                 "floor page");
+      // a bare vs stage with the g leaf in the g-tlb makes a walk that reads no memory
+      if (va[16] && va[12] && floor_count < FLOOR_PAGES) begin
+        floor_page[floor_count] = va;
+        if (dkt_dpi_map(floor_vs, va, hpa + (longint'(floor_count) << 12), PAGE_4K, G_RWX) != 0)
+          tb_log::error("test setup: floor page");
+        floor_count++;
       end
     end
 
@@ -120,50 +110,63 @@ class tb_floor_park_test extends tb_fence_base;
     map_page(other_vs, other_page, gpa, PAGE_4K, "page of the other vm");
   endfunction
 
-  // l2 hits on the busy bank, past the reach of each l1 slice
-  task busy_traffic();
-    int next[NUM_CORES];
-    foreach (next[c]) next[c] = c * 17;
+  // Address fences of the flood vm probe one bank of the L2 nearly every cycle. A probe goes
+  // ahead of a scrub set until the set has aged, and ahead of every scrub set that is not urgent.
+  task flood_stream();
+    int next = 0;
     while (running && !env.hung) begin
-      for (int c = FIRST_BUSY_CORE; c <= LAST_BUSY_CORE; c++)
-      if (env.cores[c].queue.size() < 2) begin
-        void'(send(c, request(busy_vs, busy_page[next[c]] + 64'h8, ACC_LOAD), "busy"));
-        next[c] = (next[c] + 1) % BUSY_PAGES;
+      for (int c = FIRST_FLOOD_CORE; c <= LAST_FLOOD_CORE; c++)
+      if (env.cores[c].queue.size() == 0 && env.cores[c].in_flight() < flood_depth) begin
+        void'(send(c, fence(flood_vs, OP_HFENCE_VVMA, 0, flood_page[next], 0), "flood fence"));
+        next = (next + 1) % FLOOD_PAGES;
+        flood_fences++;
       end
       @(posedge env.vif.clk);
     end
   endtask
 
-  // walks of the floor vm, one at a time on each of two cores
-  task floor_lookups();
-    int page_index = 0;
-    while (running && !env.hung) begin
-      for (int c = FIRST_FILL_CORE; c <= LAST_FILL_CORE; c++)
-      if (env.cores[c].queue.size() == 0 && env.cores[c].in_flight() == 0) begin
-        void'(send(c, request(floor_vs, floor_page[page_index], ACC_LOAD), "floor lookup"));
-        page_index = (page_index + 1) % FLOOR_PAGES;
-      end
-      @(posedge env.vif.clk);
-    end
-  endtask
-
-  // A context fence of the floor vm every period cycles. A fence restarts the walks of the vm
-  // that are in flight, and they fill under the new epoch before the next fence, so nearly
-  // every fence that is not parked advances the epoch. Only one fence is outstanding at a time.
+  // A context fence of the floor vm, then one lookup on each fill core handshaken two cycles
+  // after it. The lookups miss and walk under the new epoch, and the next fence follows the
+  // first answer, so nearly every fence that is not parked advances the epoch.
   task floor_stream();
     tb_item fence_item;
+    tb_item fills[$];
     longint blocked_before;
+    int page_index = 0;
 
     while (running && !env.hung && floor_fences < fence_limit) begin
+      bit filled = 1'b0;
       blocked_before = tb_probe::blocked_fences;
       fence_item = send(FLOOR_CORE, fence(floor_vs, OP_HFENCE_VVMA, 1, 0, 0), "floor fence");
       floor_fences++;
       if (floor_fences % 256 == 0)
-        tb_log::info(
-            $sformatf(
-            "%0d floor fences, %0d context epoch steps", floor_fences, most(tb_probe::context_steps)
-            ));
-      wait_answered(fence_item);
+        tb_log::info($sformatf(
+                     "%0d floor fences, %0d context epoch steps, %0d sweeps",
+                     floor_fences,
+                     most(
+                         tb_probe::context_steps
+                     ),
+                     tb_probe::sweeps
+                     ));
+      wait_accepted(fence_item);
+
+      for (int c = FIRST_FILL_CORE; c <= LAST_FILL_CORE; c++)
+      if (env.cores[c].idle()) begin
+        fills.push_back(send_at(
+                        c,
+                        request(
+                            floor_vs, floor_page[page_index] + 64'h8, ACC_LOAD
+                        ),
+                        "floor lookup",
+                        fence_item.accept_cycle + 2
+                        ));
+        page_index = (page_index + 1) % FLOOR_PAGES;
+      end
+      while (!env.hung && !(fence_item.answered && (filled || fills.size() == 0))) begin
+        foreach (fills[i]) filled |= fills[i].answered;
+        @(posedge env.vif.clk);
+      end
+      fills.delete();
       parked_now = 1'b0;
       if (env.hung) break;
 
@@ -180,8 +183,7 @@ class tb_floor_park_test extends tb_fence_base;
                      ));
         if (parked_fences >= parks_wanted) break;
       end
-      while (env.cycle < fence_item.accept_cycle + longint'(period) && !env.hung)
-      @(posedge env.vif.clk);
+      repeat (fence_gap) @(posedge env.vif.clk);
     end
   endtask
 
@@ -250,15 +252,14 @@ class tb_floor_park_test extends tb_fence_base;
     longint start_cycle;
     longint blocked_seen = 0;
 
-    env.set_rates(100, 100);
-    env.axi.ar_ready_percent = 100;
-    env.axi.r_valid_percent = 100;
-    env.axi.latency_min = 1;
+    quiet_memory(1);
     env.axi.latency_max = 2;
 
-    // every busy page in the l2
-    foreach (busy_page[i])
-      void'(send(FIRST_BUSY_CORE + i % 3, request(busy_vs, busy_page[i], ACC_LOAD), "busy warm"));
+    // every flood page in the l2, and every floor page in the g-tlb
+    foreach (flood_page[i])
+      void'(send(
+          FIRST_FLOOD_CORE + i % 3, request(flood_vs, flood_page[i], ACC_LOAD), "flood warm"
+      ));
     foreach (floor_page[i])
       void'(send(FIRST_FILL_CORE, request(floor_vs, floor_page[i], ACC_LOAD), "floor warm"));
     drain("warm-up");
@@ -266,8 +267,7 @@ class tb_floor_park_test extends tb_fence_base;
     running = 1'b1;
     start_cycle = env.cycle;
     fork
-      busy_traffic();
-      floor_lookups();
+      flood_stream();
       other_stream();
     join_none
 
@@ -304,8 +304,18 @@ class tb_floor_park_test extends tb_fence_base;
                  other_during_park,
                  other_done_during_park
                  ));
+    tb_log::info($sformatf(
+                 "%0d address fences of the flood vm, %0d sweeps, the longest %0d cycles",
+                 flood_fences,
+                 tb_probe::sweeps,
+                 tb_probe::sweep_max
+                 ));
     tb_log::measure("floor_park_parked_fences", $sformatf("%0d", parked_fences));
     tb_log::measure("floor_park_blocked_statuses", $sformatf("%0d", tb_probe::blocked_fences));
+    tb_log::measure(
+        "floor_park_cycles_per_step", $sformatf(
+        "%0.1f", real'(env.cycle - start_cycle) / real'(most(tb_probe::context_steps) + 1)));
+    tb_log::measure("floor_park_sweep_max", $sformatf("%0d", tb_probe::sweep_max));
     tb_log::measure("floor_park_wait_max", $sformatf("%0d", park_wait_max));
     tb_log::measure("floor_park_other_take_effect_max", $sformatf("%0d", other_take_effect_max));
     tb_log::measure("floor_park_other_answer_max", $sformatf("%0d", other_answer_max));

@@ -223,10 +223,17 @@ class tb_probe;
   static longint context_steps[CTX_ENTRIES];
   static longint context_wraps[CTX_ENTRIES];
   static longint odd_steps = 0;
+  static longint sweeps = 0;
+  static longint sweep_max = 0;
 
   static function void l2_lookup(int core, logic force_walk);
     l2_lookups[core]++;
     if (force_walk) forced_walks[core]++;
+  endfunction
+
+  static function void sweep(longint cycles);
+    sweeps++;
+    if (cycles > sweep_max) sweep_max = cycles;
   endfunction
 
   static function void fence_blocked();
