@@ -34,7 +34,7 @@ Units
        probes of one lookup and emits its hit or miss.
    * - dkt_ctx
      - VMID table and context table as CAMs in flops, epoch registers with used bits, floors and sweep snapshots, size-present and
-       split bits, pinning, allocation and eviction, and the fence match that
+       split bits (dkt_ctx_sizes), pinning, allocation and eviction, and the fence match that
        drives kills and probes.
    * - dkt_wsched
      - Pending-miss queue, duplicate-miss merge, oldest-first walker
@@ -63,11 +63,14 @@ Units
 Common library
 --------------
 
-Every shared type lives in ``dkt_pkg``. Assertion macros come from
-``dkt_assert.svh``. Find-first, round-robin, oldest-first, any-match and
-all-done selections use the log-depth primitives of ``rtl/lib``
-(dkt_prefix_or, dkt_find_first, dkt_rr_arb, dkt_age_matrix, dkt_any_match,
-dkt_all_done). RAMs sit behind dkt_ram_sp, which maps arrays over 4,096 bits
+Types that cross a unit boundary live in ``dkt_pkg``, and each unit keeps
+its own types in a package beside it (``dkt_l2_pkg``, ``dkt_sdn_pkg`` and
+others). Assertion macros come from ``dkt_assert.svh``. Find-first,
+round-robin, oldest-first, any-match and all-done selections use the
+log-depth primitives of ``rtl/lib`` (dkt_prefix_or, dkt_find_first,
+dkt_rr_arb, dkt_age_matrix, dkt_any_match, dkt_all_done). The age-guarded
+arbitration of an L2 bank between probe, fill, lookup and scrub is
+dkt_bank_arb. RAMs sit behind dkt_ram_sp, which maps arrays over 4,096 bits
 to the ASAP7 macros and keeps smaller ones in flops.
 
 Unit interfaces

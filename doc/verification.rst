@@ -1099,10 +1099,11 @@ Unit testbenches
      - VS walk cache levels and fences, G-TLB sizes, replacement, epochs,
        G walk cache, the lookup hold during a GPA probe, scrub and epoch wrap.
    * - dv/unit/regs
-     - Every value of the register header in ``include/``, compiled as C,
-       against the encodings, flit field positions, credit bits and strap
+     - Every value of the register header in ``include/``, compiled as C++
+       into the testbench's DPI code, against the encodings, flit field positions, credit bits and strap
        positions of ``dkt_pkg``, in both directions, so a value missing from
-       either side also fails.
+       either side also fails. The test also reads the header text and fails
+       on a macro that it does not check.
 
 Formal
 ------
@@ -1310,7 +1311,7 @@ leaves the units' copies out of them.
    * - An epoch never advances onto its floor, and the sweep snapshot lies
        in the window from the floor to the current epoch
        (NoAdvanceOntoFloor, SnapshotInWindow)
-     - dkt_ctx_epochs
+     - dkt_ctx_epochs, wrapper and unit
      - ENTRIES 2 and EPOCH_BITS 3, ENTRIES 3 and EPOCH_BITS 4
      - prove, unbounded
      - pass
