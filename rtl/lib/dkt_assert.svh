@@ -31,4 +31,12 @@
 
 `endif
 
+// Logic that only assertions read stays out of synthesis. The formal proofs read it by name
+// and define SYNTHESIS as well, so FORMAL keeps it.
+`ifndef SYNTHESIS
+`define DKT_ASSERT_LOGIC
+`elsif FORMAL
+`define DKT_ASSERT_LOGIC
+`endif
+
 `endif

@@ -26,15 +26,6 @@ module dkt_walk_issue #(
   logic load;
   logic valid_q;
   logic [DATA_W-1:0] data_q;
-  logic [INDEX_W-1:0] index_q;
-  logic [WIDTH-1:0] held;
-  logic [WIDTH-1:0] open_d;
-  logic [WIDTH-1:0] open_q;
-  logic [WIDTH-1:0] answered;
-  logic sent;
-  logic sent_once;
-  logic taken_once;
-  logic answer_open;
 
   // the output register refills in the cycle it is accepted
   assign load = found && (!valid_q || ready_i);
@@ -61,16 +52,32 @@ module dkt_walk_issue #(
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      data_q  <= data_i[index];
-      index_q <= index;
+      data_q <= data_i[index];
     end
   end
 
   assign taken_o = load ? grant : '0;
   assign valid_o = valid_q;
-  assign data_o = data_q;
+  assign data_o  = data_q;
 
   // requests sent and not yet answered, one per requester
+`ifdef DKT_ASSERT_LOGIC
+  logic [INDEX_W-1:0] index_q;
+  logic [WIDTH-1:0] held;
+  logic [WIDTH-1:0] open_d;
+  logic [WIDTH-1:0] open_q;
+  logic [WIDTH-1:0] answered;
+  logic sent;
+  logic sent_once;
+  logic taken_once;
+  logic answer_open;
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      index_q <= index;
+    end
+  end
+
   assign sent = valid_q && ready_i;
   assign held = valid_q ? WIDTH'(1) << index_q : '0;
   assign answered = answer_valid_i ? WIDTH'(1) << answer_index_i : '0;
@@ -91,6 +98,8 @@ module dkt_walk_issue #(
   `DKT_ASSERT(OneOpenPerRequester, sent_once)
   `DKT_ASSERT(TakenOnlyWhenClosed, taken_once)
   `DKT_ASSUME(AnswerOnlyOpen, answer_open)
+`endif
+
   `DKT_ASSERT(HeldUntilTaken, valid_o && !ready_i |=> valid_o && $stable(data_o))
   `DKT_ASSERT_ONEHOT0(OneTaken, taken_o)
   `DKT_ASSERT(TakenWasRequested, (taken_o & ~req_i) == '0)

@@ -37,7 +37,6 @@ module dkt_wc_array
 
   logic [WC_LEVELS-1:0] level_any;
   logic [WC_LEVELS-1:0] level_grant;
-  logic [ENTRIES-1:0] matched;
   logic [ENTRIES-1:0] selected;
 
   logic [ENTRIES-1:0] unused_same_grant;
@@ -72,11 +71,9 @@ module dkt_wc_array
   );
 
   always_comb begin
-    matched = '0;
     selected = '0;
     hit_table_ppn_o = '0;
     for (int level = 0; level < WC_LEVELS; level++) begin
-      matched |= level_match_i[level];
       selected |= level_grant[level] ? level_match_i[level] : '0;
     end
     for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -132,10 +129,10 @@ module dkt_wc_array
 
   for (genvar level = 0; level < WC_LEVELS; level++) begin : g_one_hit
     `DKT_ASSERT_ONEHOT0(OneHitPerLevel, level_match_i[level])
+    `DKT_ASSERT(MatchOnlyValid, (level_match_i[level] & ~valid_q) == '0)
   end
 
   `DKT_ASSERT_ONEHOT0(OneEntryPerKey, same_key_i)
-  `DKT_ASSERT(MatchOnlyValid, (matched & ~valid_q) == '0)
   `DKT_ASSERT(SameKeyOnlyValid, (same_key_i & ~valid_q) == '0)
   `DKT_ASSERT_KNOWN(FillWriteKnown, fill_write_i)
 

@@ -94,17 +94,6 @@ module dkt_wsched
 
   logic done_fire;
 
-  // ownership checks
-  logic [SLOTS-1:0] owner_live;
-  logic [PENDING_ENTRIES-1:0] pending_holds;
-  logic [PENDING_ENTRIES-1:0] pending_unique;
-  logic [WALKERS-1:0] walker_holds;
-  logic [WALKERS-1:0] walker_referenced;
-  logic start_key_held;
-  logic [WALKER_BITS-1:0] start_walker;
-  logic start_on_free;
-  logic start_from_pending;
-
   // ports come up one cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -374,6 +363,17 @@ module dkt_wsched
   `DKT_ASSUME(AttachUnownedSlot, (attach_any & owned_q) == '0)
 
   // ownership checks, also read by name in the proof
+`ifdef DKT_ASSERT_LOGIC
+  logic [SLOTS-1:0] owner_live;
+  logic [PENDING_ENTRIES-1:0] pending_holds;
+  logic [PENDING_ENTRIES-1:0] pending_unique;
+  logic [WALKERS-1:0] walker_holds;
+  logic [WALKERS-1:0] walker_referenced;
+  logic start_key_held;
+  logic [WALKER_BITS-1:0] start_walker;
+  logic start_on_free;
+  logic start_from_pending;
+
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     logic live;
 
@@ -430,6 +430,7 @@ module dkt_wsched
   `DKT_ASSERT(PendingKeyUnique, pending_unique == '1)
   `DKT_ASSERT(StartOnFreeWalker, start_on_free)
   `DKT_ASSERT(StartFromPending, start_from_pending)
+`endif
 
   // slot owners and keys rebuilt from the ports
 `ifndef SYNTHESIS

@@ -225,12 +225,9 @@ module dkt_wsched_merge
 
   // invariants
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
-    logic follows;
-
-    assign follows = miss_ready_o[lane] && peer_found[lane] && !record_hit[lane];
-
     `DKT_ASSERT(FollowerLeads,
-                follows |-> leader[peer_index[lane]] && miss_ready_o[peer_index[lane]])
+                miss_ready_o[lane] && peer_found[lane] && !record_hit[lane]
+                |-> leader[peer_index[lane]] && miss_ready_o[peer_index[lane]])
     `DKT_ASSERT(AllocIntoFree, (alloc_o[lane] & pending_valid_i) == '0)
     `DKT_ASSERT_ONEHOT0(AllocOneHot, alloc_o[lane])
 
