@@ -20,6 +20,7 @@ width13: read_slang -D SYNTHESIS -D FORMAL -G WIDTH=13 --top dkt_reduce_formal d
 prep -top dkt_reduce_formal
 
 [files]
+dkt_assert.svh ../../rtl/lib/dkt_assert.svh
 dkt_prefix_or.sv ../../rtl/lib/dkt_prefix_or.sv
 dkt_any_match.sv ../../rtl/lib/dkt_any_match.sv
 dkt_all_done.sv ../../rtl/lib/dkt_all_done.sv

@@ -1,3 +1,5 @@
+`include "dkt_assert.svh"
+
 module dkt_all_done #(
   parameter int WIDTH = 8
 ) (
@@ -7,6 +9,10 @@ module dkt_all_done #(
 
   localparam int LEVELS = $clog2(WIDTH);
   localparam int PADDED = 1 << LEVELS;
+
+  if (WIDTH < 1) begin : g_width_check
+    $error("dkt_all_done needs WIDTH >= 1");
+  end
 
   // balanced and tree, padded with ones
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
@@ -24,5 +30,7 @@ module dkt_all_done #(
   end
 
   assign done_o = g_level[LEVELS].node[0];
+
+  `DKT_ASSERT_COMB(AllOfInput, done_o == (in_i == '1))
 
 endmodule

@@ -1,3 +1,5 @@
+`include "dkt_assert.svh"
+
 module dkt_any_match #(
   parameter int WIDTH = 8
 ) (
@@ -7,6 +9,10 @@ module dkt_any_match #(
 
   localparam int LEVELS = $clog2(WIDTH);
   localparam int PADDED = 1 << LEVELS;
+
+  if (WIDTH < 1) begin : g_width_check
+    $error("dkt_any_match needs WIDTH >= 1");
+  end
 
   // balanced or tree, padded with zeros
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
@@ -24,5 +30,7 @@ module dkt_any_match #(
   end
 
   assign any_o = g_level[LEVELS].node[0];
+
+  `DKT_ASSERT_COMB(AnyOfInput, any_o == (in_i != '0))
 
 endmodule

@@ -1,7 +1,7 @@
 `ifndef DKT_ASSERT_SVH
 `define DKT_ASSERT_SVH
 
-// every macro needs clk_i and rst_ni in scope and ends with its own semicolon
+// every macro ends with its own semicolon, and all but DKT_ASSERT_COMB need clk_i and rst_ni
 `ifndef SYNTHESIS
 
 `define DKT_ASSERT(NAME, PROP) \
@@ -21,6 +21,11 @@
 `define DKT_ASSERT_ONEHOT0(NAME, SIG) \
   `DKT_ASSERT(NAME, $onehot0(SIG))
 
+// for modules without a clock, checked once the values of a time step have settled
+`define DKT_ASSERT_COMB(NAME, PROP) \
+  NAME: assert final (PROP) \
+    else $error("assertion %s failed", `"NAME`");
+
 `else
 
 `define DKT_ASSERT(NAME, PROP)
@@ -28,6 +33,7 @@
 `define DKT_COVER(NAME, PROP)
 `define DKT_ASSERT_KNOWN(NAME, SIG)
 `define DKT_ASSERT_ONEHOT0(NAME, SIG)
+`define DKT_ASSERT_COMB(NAME, PROP)
 
 `endif
 

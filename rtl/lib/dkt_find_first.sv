@@ -1,3 +1,5 @@
+`include "dkt_assert.svh"
+
 module dkt_find_first #(
   parameter  int WIDTH   = 8,
   localparam int INDEX_W = $clog2(WIDTH)
@@ -42,5 +44,9 @@ module dkt_find_first #(
       .any_o(index_o[bit_index])
     );
   end
+
+  `DKT_ASSERT_COMB(GrantIsLowest, grant_o == (req_i & ~(req_i - 1'b1)))
+  `DKT_ASSERT_COMB(FoundIsAny, found_o == (req_i != '0))
+  `DKT_ASSERT_COMB(IndexOfGrant, !found_o || grant_o == WIDTH'(1) << index_o)
 
 endmodule

@@ -1,3 +1,5 @@
+`include "dkt_assert.svh"
+
 module dkt_prefix_or #(
   parameter int WIDTH = 8
 ) (
@@ -6,6 +8,10 @@ module dkt_prefix_or #(
 );
 
   localparam int LEVELS = $clog2(WIDTH);
+
+  if (WIDTH < 1) begin : g_width_check
+    $error("dkt_prefix_or needs WIDTH >= 1");
+  end
 
   // kogge-stone levels, each one ors in the span 2**(level-1) below
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
@@ -19,5 +25,7 @@ module dkt_prefix_or #(
   end
 
   assign out_o = g_level[LEVELS].span;
+
+  `DKT_ASSERT_COMB(PrefixOfInput, out_o == (in_i | (out_o << 1)))
 
 endmodule

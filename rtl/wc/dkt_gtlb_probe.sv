@@ -52,6 +52,11 @@ module dkt_gtlb_probe
   logic [VMID_ENTRIES-1:0][NUM_G_SIZES-1:0] sizes_masked;
   logic [NUM_G_SIZES-1:0][VMID_ENTRIES-1:0] sizes_by_size;
 
+  // the queue pointers wrap, and ready keeps room for the probes already promised
+  if (PROBE_DEPTH != 1 << PTR_W || PROBE_DEPTH <= PROBE_LOOKAHEAD) begin : g_depth_check
+    $error("dkt_gtlb_probe needs a power-of-two PROBE_DEPTH above PROBE_LOOKAHEAD");
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alive_q <= 1'b0;

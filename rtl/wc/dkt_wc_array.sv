@@ -48,6 +48,11 @@ module dkt_wc_array
   logic [INDEX_W-1:0] victim_q;
   logic [INDEX_W-1:0] fill_index;
 
+  // the rotating victim wraps entry numbers
+  if (ENTRIES < 2 || ENTRIES != 1 << INDEX_W) begin : g_entries_check
+    $error("dkt_wc_array needs a power-of-two ENTRIES of at least 2");
+  end
+
   assign valid_o = valid_q;
   assign entry_o = entry_q;
 

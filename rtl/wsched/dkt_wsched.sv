@@ -94,6 +94,12 @@ module dkt_wsched
 
   logic done_fire;
 
+  // records and broadcast masks are sized by the package
+  if (WALKERS > NUM_WALKERS || PENDING_ENTRIES > PENDING_DEPTH || SLOTS > NUM_SLOTS)
+  begin : g_size_check
+    $error("dkt_wsched sizes must not exceed those of dkt_pkg");
+  end
+
   // ports come up one cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
