@@ -89,6 +89,7 @@ module dkt_wsched
   logic [VMID_IDX_W-1:0] oldest_vmid;
   logic oldest_found;
   logic [WALKERS-1:0] free_walkers;
+  logic [WALKERS-1:0] unused_free_grant;
   logic [WALKER_BITS-1:0] free_index;
   logic free_found;
 
@@ -287,17 +288,14 @@ module dkt_wsched
   assign free_walkers = walker_free_i & ~walker_busy_q
                       & ~({WALKERS{start_valid_q}} & (WALKERS'(1) << start_q.walker));
 
-  // only the index of the free walker is used
-  /* verilator lint_off PINCONNECTEMPTY */
   dkt_find_first #(
     .WIDTH(WALKERS)
   ) u_free_walker (
     .req_i  (free_walkers),
-    .grant_o(),
+    .grant_o(unused_free_grant),
     .index_o(free_index),
     .found_o(free_found)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
     oldest_key  = '0;

@@ -51,6 +51,7 @@ module dkt_wsched_merge
   logic [LANES-1:0][LANE_BITS-1:0] position;
   logic [LANES-1:0] refused;
   logic [LANES-1:0] refused_in_order;
+  logic [LANES-1:0] unused_refused_grant;
   logic [LANE_BITS-1:0] refused_index;
   logic refused_found;
   logic [LANE_BITS-1:0] first_lane_d;
@@ -66,6 +67,9 @@ module dkt_wsched_merge
     logic [WALKERS-1:0] walker_match;
     logic [PENDING_ENTRIES-1:0] pending_match;
     logic [LANES-1:0] peer_match;
+    logic [WALKERS-1:0] unused_walker_grant;
+    logic [PENDING_ENTRIES-1:0] unused_pending_grant;
+    logic [LANES-1:0] unused_peer_grant;
 
     assign lane_key[lane] = '{ctx_idx: miss_i[lane].ctx_idx, vpn: miss_i[lane].vpn};
 
@@ -87,13 +91,11 @@ module dkt_wsched_merge
       end
     end
 
-    // only the index of each first match is used
-    /* verilator lint_off PINCONNECTEMPTY */
     dkt_find_first #(
       .WIDTH(WALKERS)
     ) u_walker_first (
       .req_i  (walker_match),
-      .grant_o(),
+      .grant_o(unused_walker_grant),
       .index_o(walker_index[lane]),
       .found_o(walker_found[lane])
     );
@@ -102,7 +104,7 @@ module dkt_wsched_merge
       .WIDTH(PENDING_ENTRIES)
     ) u_pending_first (
       .req_i  (pending_match),
-      .grant_o(),
+      .grant_o(unused_pending_grant),
       .index_o(pending_index[lane]),
       .found_o(pending_found[lane])
     );
@@ -112,11 +114,10 @@ module dkt_wsched_merge
       .WIDTH(LANES)
     ) u_peer_first (
       .req_i  (peer_match),
-      .grant_o(),
+      .grant_o(unused_peer_grant),
       .index_o(peer_index[lane]),
       .found_o(peer_found[lane])
     );
-    /* verilator lint_on PINCONNECTEMPTY */
 
     assign record_hit[lane] = walker_found[lane] || pending_found[lane];
     assign leader[lane] = miss_valid_i[lane] && !record_hit[lane] && !peer_found[lane];
@@ -174,16 +175,14 @@ module dkt_wsched_merge
     end
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
   dkt_find_first #(
     .WIDTH(LANES)
   ) u_refused_first (
     .req_i  (refused_in_order),
-    .grant_o(),
+    .grant_o(unused_refused_grant),
     .index_o(refused_index),
     .found_o(refused_found)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign first_lane_d = refused_found ? first_lane_q + refused_index : first_lane_q;
 
