@@ -35,7 +35,6 @@ module dkt_gtlb
 );
 
   localparam int unsigned SLOT_INDEX_W = $clog2(LOOKUP_SLOTS);
-  localparam int unsigned AGE_W = $clog2(SCRUB_WAIT_LIMIT + 2);
 
   logic alive_q;
 
@@ -98,16 +97,6 @@ module dkt_gtlb
   // arbitration
   gtlb_op_e op;
   gtlb_set_t set;
-  logic [AGE_W-1:0] fill_age_q;
-  logic [AGE_W-1:0] lookup_age_q;
-  logic [AGE_W-1:0] scrub_age_q;
-  logic fill_aged;
-  logic lookup_aged;
-  logic scrub_aged;
-  logic scrub_guarded;
-  logic guard_used_q;
-  logic guard_open;
-  logic fill_granted;
 
   // sram and compare stage
   logic [GTLB_WAYS-1:0] ram_enable;
@@ -286,66 +275,22 @@ module dkt_gtlb
 
   assign write_commit = op == OP_FILL_WRITE && fill_write_ok;
 
-  // A fill, urgent scrub or lookup that has waited AGE_LIMIT cycles takes the next ram cycle
-  // ahead of probes, in that order. The guard then stays shut for a cycle, so probes keep at
-  // least half the ram and a stream of address fences cannot starve the walkers or the sweep.
-  assign guard_open = !guard_used_q;
-  assign fill_aged = fill_request && fill_age_q >= AGE_W'(AGE_LIMIT);
-  assign lookup_aged = slot_wants_ram && lookup_age_q >= AGE_W'(AGE_LIMIT);
-  assign scrub_aged = scrub_valid_i && scrub_urgent_i && scrub_age_q >= AGE_W'(AGE_LIMIT);
-  assign scrub_guarded = guard_open && scrub_aged && !fill_aged;
-
-  // an idle cycle is one that no lookup wants, a new request included
-  assign scrub_ready_o = alive_q && (scrub_guarded
-                      || !(guard_open && (fill_aged || lookup_aged)) && !probe_read
-                      && !fill_request && (scrub_urgent_i || !slot_wants_ram && !req_take));
-
-  always_comb begin
-    op = OP_IDLE;
-    if (guard_open && fill_aged) begin
-      op = fill_write ? OP_FILL_WRITE : OP_FILL_READ;
-    end else if (scrub_guarded) begin
-      op = OP_SCRUB;
-    end else if (guard_open && lookup_aged) begin
-      op = OP_LOOKUP;
-    end else if (probe_read) begin
-      op = OP_PROBE;
-    end else if (fill_request) begin
-      op = fill_write ? OP_FILL_WRITE : OP_FILL_READ;
-    end else if (scrub_valid_i && scrub_ready_o) begin
-      op = OP_SCRUB;
-    end else if (slot_wants_ram || req_wants_ram) begin
-      op = OP_LOOKUP;
-    end
-  end
-
-  assign fill_granted = op == OP_FILL_READ || op == OP_FILL_WRITE;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_age_q   <= '0;
-      lookup_age_q <= '0;
-      scrub_age_q  <= '0;
-      guard_used_q <= 1'b0;
-    end else begin
-      guard_used_q <= guard_open && (fill_aged || lookup_aged || scrub_aged);
-      if (!fill_request || fill_granted) begin
-        fill_age_q <= '0;
-      end else if (fill_age_q != '1) begin
-        fill_age_q <= fill_age_q + 1'b1;
-      end
-      if (!slot_wants_ram || op == OP_LOOKUP) begin
-        lookup_age_q <= '0;
-      end else if (lookup_age_q != '1) begin
-        lookup_age_q <= lookup_age_q + 1'b1;
-      end
-      if (!scrub_valid_i || !scrub_urgent_i || op == OP_SCRUB) begin
-        scrub_age_q <= '0;
-      end else if (scrub_age_q != '1) begin
-        scrub_age_q <= scrub_age_q + 1'b1;
-      end
-    end
-  end
+  // ram arbitration
+  dkt_gtlb_arb u_arb (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alive_i       (alive_q),
+    .probe_read_i  (probe_read),
+    .fill_request_i(fill_request),
+    .fill_write_i  (fill_write),
+    .slot_lookup_i (slot_wants_ram),
+    .new_lookup_i  (req_wants_ram),
+    .new_request_i (req_take),
+    .scrub_valid_i (scrub_valid_i),
+    .scrub_ready_o (scrub_ready_o),
+    .scrub_urgent_i(scrub_urgent_i),
+    .op_o          (op)
+  );
 
   always_comb begin
     unique case (op)
@@ -577,10 +522,6 @@ module dkt_gtlb
   end
 
   // handshakes and ordering
-  `DKT_ASSERT(ScrubTakenWhenGranted, (scrub_valid_i && scrub_ready_o) == (op == OP_SCRUB))
-  `DKT_ASSERT(UrgentScrubBounded,
-              !(scrub_valid_i && scrub_urgent_i) || scrub_age_q <= AGE_W'(SCRUB_WAIT_LIMIT))
-  `DKT_ASSERT(GuardAlternates, !guard_used_q || !$past(guard_used_q))
   `DKT_ASSERT(LookupOnlyWithSlot, !look_valid_q || slot_valid_q[look_slot_q])
   `DKT_ASSERT(ReadyMeansFreeSlot, !req_ready_o || free_found)
   `DKT_ASSERT(LookupComparesItsRead, !(look_valid_q && look_read_q) || cmp_op_q == OP_LOOKUP)
