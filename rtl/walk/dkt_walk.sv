@@ -390,7 +390,7 @@ module dkt_walk
     assign ar_req[w] = '{
             id: AXI_ID_W'(w),
             addr: {state_q[w].read_word, 3'b000},
-            len: 8'd0,
+            len: AXI_LEN_SINGLE,
             size: AXI_SIZE_8,
             burst: AXI_BURST_INCR,
             prot: AXI_PROT_PTE,
@@ -509,9 +509,8 @@ module dkt_walk
   `DKT_ASSERT(StartOnFreeWalker, start_fire |-> walker_free_o[start_i.walker])
   `DKT_ASSERT(OneReadPerWalker, (read_taken & (wait_read_q | ~want_read_q)) == '0)
   `DKT_ASSERT(ArIdIsWalker, ar_valid_o |-> wait_read_q[ar_o.id])
-  `DKT_ASSERT(
-      ArSingleBeat,
-      ar_valid_o |-> ar_o.len == 8'd0 && ar_o.size == AXI_SIZE_8 && ar_o.burst == AXI_BURST_INCR)
+  `DKT_ASSERT(ArSingleBeat, ar_valid_o |-> ar_o.len == AXI_LEN_SINGLE && ar_o.size == AXI_SIZE_8)
+  `DKT_ASSERT(ArIncrBurst, ar_valid_o |-> ar_o.burst == AXI_BURST_INCR)
   `DKT_ASSERT(RBeatExpected, r_fire |-> wait_read_q[r_i.id])
   `DKT_ASSERT(RBeatLast, r_fire |-> r_i.last)
   `DKT_ASSERT(VswcAnswerExpected, vswc_resp_valid_i |-> wait_vswc_q[vswc_resp_i.walker])

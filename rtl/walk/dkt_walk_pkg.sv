@@ -12,6 +12,7 @@ package dkt_walk_pkg;
   localparam int unsigned INDEX_W = 9;
   localparam int unsigned ROOT_INDEX_W = 11;
 
+  localparam logic [7:0] AXI_LEN_SINGLE = 8'd0;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [2:0] AXI_SIZE_8 = 3'd3;
   localparam logic [2:0] AXI_PROT_PTE = 3'b001;

@@ -28,10 +28,10 @@ module dkt_gtlb
   output logic       probe_ready_o,
   output logic       probe_done_o,
 
-  input  logic                         scrub_valid_i,
-  output logic                         scrub_ready_o,
-  input  logic [$clog2(GTLB_SETS)-1:0] scrub_set_i,
-  input  logic                         scrub_urgent_i
+  input  logic      scrub_valid_i,
+  output logic      scrub_ready_o,
+  input  gtlb_set_t scrub_set_i,
+  input  logic      scrub_urgent_i
 );
 
   localparam int unsigned SLOT_INDEX_W = $clog2(LOOKUP_SLOTS);
@@ -44,10 +44,10 @@ module dkt_gtlb
   logic [GPPN_W-1:0] probe_gppn;
   logic [VMID_ENTRIES-1:0] probe_vmids;
   logic [VMID_ENTRIES-1:0] hold;
-  logic [1:0][VMID_IDX_W-1:0] query_vmid;
-  logic [1:0][GPPN_W-1:0] query_gppn;
-  logic [1:0][GPPN_W-1:0] query_mask;
-  logic [1:0] query_covered;
+  logic [PROBE_QUERIES-1:0][VMID_IDX_W-1:0] query_vmid;
+  logic [PROBE_QUERIES-1:0][GPPN_W-1:0] query_gppn;
+  logic [PROBE_QUERIES-1:0][GPPN_W-1:0] query_mask;
+  logic [PROBE_QUERIES-1:0] query_covered;
 
   // lookup slots
   logic [LOOKUP_SLOTS-1:0] slot_valid_d;
@@ -167,12 +167,12 @@ module dkt_gtlb
   );
 
   // fills met by a queued or arriving probe are dropped
-  assign query_vmid[0] = fill_i.vmid_idx;
-  assign query_gppn[0] = fill_i.gppn;
-  assign query_mask[0] = g_size_mask(fill_i.size[1:0]);
-  assign query_vmid[1] = gwc_fill_i.vmid_idx;
-  assign query_gppn[1] = gwc_fill_i.gppn;
-  assign query_mask[1] = level_mask(gwc_fill_i.level);
+  assign query_vmid[QUERY_GTLB] = fill_i.vmid_idx;
+  assign query_gppn[QUERY_GTLB] = fill_i.gppn;
+  assign query_mask[QUERY_GTLB] = g_size_mask(fill_i.size[1:0]);
+  assign query_vmid[QUERY_GWC] = gwc_fill_i.vmid_idx;
+  assign query_gppn[QUERY_GWC] = gwc_fill_i.gppn;
+  assign query_mask[QUERY_GWC] = level_mask(gwc_fill_i.level);
 
   assign gwc_fill_ready_o = alive_q;
 
@@ -184,7 +184,7 @@ module dkt_gtlb
     .search_o     (walk_cache),
     .fill_valid_i (gwc_fill_valid_i && gwc_fill_ready_o),
     .fill_i       (gwc_fill_i),
-    .fill_drop_i  (query_covered[1]),
+    .fill_drop_i  (query_covered[QUERY_GWC]),
     .ctx_state_i  (ctx_state_i),
     .kill_i       (kill_i),
     .gpa_probe_i  (gpa_probe_i)
@@ -262,7 +262,7 @@ module dkt_gtlb
     .g_epoch_i        (ctx_state_i.g_epoch),
     .kill_i           (kill_i),
     .gpa_probe_i      (gpa_probe_i),
-    .covered_i        (query_covered[0]),
+    .covered_i        (query_covered[QUERY_GTLB]),
     .op_i             (op),
     .victim_i         (fill_victim),
     .request_o        (fill_request),
@@ -297,7 +297,7 @@ module dkt_gtlb
       OP_PROBE: set = probe_set;
       OP_FILL_READ, OP_FILL_WRITE: set = fill_set;
       OP_LOOKUP: set = gtlb_set_of(issue_gppn, issue_size);
-      OP_SCRUB: set = gtlb_set_t'(scrub_set_i);
+      OP_SCRUB: set = scrub_set_i;
       default: set = '0;
     endcase
   end

@@ -12,6 +12,11 @@ package dkt_gtlb_pkg;
   localparam int unsigned PROBE_LOOKAHEAD = 2;
   localparam int unsigned AGE_LIMIT = 8;
 
+  // fills checked against the probe queue
+  localparam int unsigned PROBE_QUERIES = 2;
+  localparam int unsigned QUERY_GTLB = 0;
+  localparam int unsigned QUERY_GWC = 1;
+
   // An urgent scrub set ages like a fill and takes a guard cycle after an aged fill at worst,
   // so it waits one closed guard cycle, the fill and a second closed cycle past AGE_LIMIT.
   localparam int unsigned SCRUB_WAIT_LIMIT = AGE_LIMIT + 3;

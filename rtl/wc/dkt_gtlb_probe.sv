@@ -20,11 +20,11 @@ module dkt_gtlb_probe
   output logic      [VMID_ENTRIES-1:0] head_vmids_o,
 
   // vmids of every queued probe, and fills that a queued or arriving probe covers
-  output logic [VMID_ENTRIES-1:0]                 hold_o,
-  input  logic [             1:0][VMID_IDX_W-1:0] query_vmid_i,
-  input  logic [             1:0][    GPPN_W-1:0] query_gppn_i,
-  input  logic [             1:0][    GPPN_W-1:0] query_mask_i,
-  output logic [             1:0]                 query_covered_o
+  output logic [ VMID_ENTRIES-1:0]                 hold_o,
+  input  logic [PROBE_QUERIES-1:0][VMID_IDX_W-1:0] query_vmid_i,
+  input  logic [PROBE_QUERIES-1:0][    GPPN_W-1:0] query_gppn_i,
+  input  logic [PROBE_QUERIES-1:0][    GPPN_W-1:0] query_mask_i,
+  output logic [PROBE_QUERIES-1:0]                 query_covered_o
 );
 
   localparam int unsigned PTR_W = $clog2(PROBE_DEPTH);
@@ -153,12 +153,12 @@ module dkt_gtlb_probe
       hold_o |= valid_q[index] ? vmids_q[index] : '0;
     end
 
-    for (int query = 0; query < 2; query++) begin
+    for (int query = 0; query < PROBE_QUERIES; query++) begin
       query_covered_o[query] = push && probe_i.vmid_mask[query_vmid_i[query]]
                             && ((probe_i.gppn ^ query_gppn_i[query]) & query_mask_i[query]) == '0;
       for (int index = 0; index < PROBE_DEPTH; index++) begin
         query_covered_o[query] |= valid_q[index] && vmids_q[index][query_vmid_i[query]]
-                               && ((gppn_q[index] ^ query_gppn_i[query]) & query_mask_i[query]) == '0;
+            && ((gppn_q[index] ^ query_gppn_i[query]) & query_mask_i[query]) == '0;
       end
     end
   end
