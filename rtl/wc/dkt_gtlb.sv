@@ -38,6 +38,11 @@ module dkt_gtlb
 
   logic alive_q;
 
+  // plru_victim and plru_touch walk a three-bit tree
+  if (GTLB_WAYS != 4) begin : g_ways_check
+    $error("dkt_gtlb needs GTLB_WAYS == 4");
+  end
+
   // probe queue
   logic probe_read;
   gtlb_set_t probe_set;
