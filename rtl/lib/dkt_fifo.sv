@@ -95,8 +95,8 @@ module dkt_fifo #(
   `DKT_ASSERT(NoUnderflow, pop |-> count_q != '0)
   `DKT_ASSERT(PointersAgree, (count_q == '0 || count_q == FULL) == (write_ptr_q == read_ptr_q))
   `DKT_ASSERT(DataKnown, out_valid_o |-> !$isunknown(out_data_o))
-  `DKT_ASSERT(OutputHeld, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable
-                          (out_data_o))
+  `DKT_ASSERT(OutputHeld, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o)
+  `DKT_ASSERT(DataHeld, out_valid_o && !out_ready_i && !flush_i |=> $stable(out_data_o))
   `DKT_ASSERT_KNOWN(ControlKnown, {flush_i, in_valid_i, out_ready_i})
 
 endmodule

@@ -519,14 +519,22 @@ module dkt_walk
 
   // walker invariants
   `DKT_ASSERT(FreeMatchesBusy, walker_free_o == ~busy_q)
-  `DKT_ASSERT(
-      ActivityOnlyWhenBusy,
-      ((event_q | want_vswc_q | want_gtlb_q | want_read_q | wait_vswc_q | wait_gtlb_q | wait_read_q | result_q | commit_q | in_pipe | committing | done_holds) & ~busy_q) == '0)
-  `DKT_ASSERT(
-      NoCommitFromFault,
-      wb_valid && wb_next == NEXT_DONE && wb_state.fault_point != FAULT_AT_NONE |-> !commit_d[wb_walker])
-  `DKT_ASSERT(NoCommitFromPoisoned,
-              wb_valid && wb_next == NEXT_DONE && poisoned_q[wb_walker] |-> !commit_d[wb_walker])
+  `DKT_ASSERT(RequestsOnlyWhenBusy,
+              ((event_q | want_vswc_q | want_gtlb_q | want_read_q) & ~busy_q) == '0)
+  `DKT_ASSERT(WaitsOnlyWhenBusy,
+              ((wait_vswc_q | wait_gtlb_q | wait_read_q | in_pipe) & ~busy_q) == '0)
+  `DKT_ASSERT(ResultsOnlyWhenBusy,
+              ((result_q | commit_q | committing | done_holds) & ~busy_q) == '0)
+
+`ifndef SYNTHESIS
+  logic finishing;
+
+  assign finishing = wb_valid && wb_next == NEXT_DONE;
+
+  `DKT_ASSERT(NoCommitFromFault,
+              finishing && wb_state.fault_point != FAULT_AT_NONE |-> !commit_d[wb_walker])
+  `DKT_ASSERT(NoCommitFromPoisoned, finishing && poisoned_q[wb_walker] |-> !commit_d[wb_walker])
+`endif
 
   // restart counts
 `ifndef SYNTHESIS

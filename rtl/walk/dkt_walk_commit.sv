@@ -278,9 +278,10 @@ module dkt_walk_commit
 
   `DKT_ASSERT(CommitOnlyFaultFree,
               phase_q != COMMIT_IDLE |-> state.fault_point == FAULT_AT_NONE && !state.skip_fill)
-  `DKT_ASSERT(
-      NoFillFromPoisoned,
-      (vswc_fill_valid_o || gtlb_fill_valid_o || gwc_fill_valid_o || l2_fill_valid_o) |-> !poisoned_i[walker_q])
+  `DKT_ASSERT(NoVswcFillFromPoisoned, vswc_fill_valid_o |-> !poisoned_i[walker_q])
+  `DKT_ASSERT(NoGtlbFillFromPoisoned, gtlb_fill_valid_o |-> !poisoned_i[walker_q])
+  `DKT_ASSERT(NoGwcFillFromPoisoned, gwc_fill_valid_o |-> !poisoned_i[walker_q])
+  `DKT_ASSERT(NoL2FillFromPoisoned, l2_fill_valid_o |-> !poisoned_i[walker_q])
   // an abort may withdraw a fill, but no payload changes while it waits for ready
   `DKT_ASSERT(VswcFillHeld, vswc_fill_valid_o && !vswc_fill_ready_i |=> $stable(vswc_fill_o))
   `DKT_ASSERT(GtlbFillHeld, gtlb_fill_valid_o && !gtlb_fill_ready_i |=> $stable(gtlb_fill_o))

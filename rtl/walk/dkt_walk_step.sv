@@ -364,7 +364,9 @@ module dkt_walk_step
               wb_valid_o && next_state.fault_point != FAULT_AT_NONE |-> wb_next_o == NEXT_DONE)
   `DKT_ASSERT(
       ImplicitIsGuestPage,
-      wb_valid_o && next_state.fault_implicit |-> next_state.fault_class == FAULT_GUEST_PAGE && next_state.fault_point == FAULT_AT_VS)
+      wb_valid_o && next_state.fault_implicit |-> next_state.fault_class == FAULT_GUEST_PAGE)
+  `DKT_ASSERT(ImplicitAtVs,
+              wb_valid_o && next_state.fault_implicit |-> next_state.fault_point == FAULT_AT_VS)
   `DKT_ASSERT_KNOWN(WriteBackKnown, wb_valid_o)
   `DKT_ASSERT(WriteBackDataKnown, wb_valid_o |-> !$isunknown({wb_walker_o, wb_next_o}))
 

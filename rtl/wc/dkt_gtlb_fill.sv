@@ -44,6 +44,7 @@ module dkt_gtlb_fill
   logic take;
   logic accept;
   logic port_fenced;
+  logic probe_covers;
   logic fenced;
 
   assign fill_ready_o = alive_i && state_q == FILL_IDLE;
@@ -67,11 +68,9 @@ module dkt_gtlb_fill
   end
 
   // a kill or arriving probe dooms a fill at any stage, the write included
+  assign probe_covers = g_leaf_contains(entry_q.gppn, entry_q.size, gpa_probe_i.gppn);
   assign fenced = kill_i.valid && kill_i.g_stage && kill_i.vmid_mask[entry_q.vmid_idx]
-               || gpa_probe_i.valid && gpa_probe_i.vmid_mask[entry_q.vmid_idx]
-               && g_leaf_contains(
-      entry_q.gppn, entry_q.size, gpa_probe_i.gppn
-  );
+               || gpa_probe_i.valid && gpa_probe_i.vmid_mask[entry_q.vmid_idx] && probe_covers;
 
   always_comb begin
     state_d = state_q;

@@ -130,7 +130,8 @@ module dkt_vswc
                       && (kill_i.vmid_mask[req_i.vmid_idx] || kill_i.ctx_mask[req_i.ctx_idx]);
   assign lookup_on_probe = ((req_i.vpn ^ va_probe_i.vpn) & level_mask(hit_level)) == '0;
   assign lookup_probed = va_probe_i.valid
-                      && (va_probe_i.vmid_mask[req_i.vmid_idx] || va_probe_i.ctx_mask[req_i.ctx_idx])
+                      && (va_probe_i.vmid_mask[req_i.vmid_idx]
+                          || va_probe_i.ctx_mask[req_i.ctx_idx])
                       && lookup_on_probe;
   assign hit_kept = hit && !lookup_killed && !lookup_probed;
 
@@ -162,7 +163,8 @@ module dkt_vswc
   assign fill_fenced = kill_i.valid && (kill_i.vmid_mask[fill_i.vmid_idx]
                                      || kill_i.ctx_mask[fill_i.ctx_idx])
                     || va_probe_i.valid
-                    && (va_probe_i.vmid_mask[fill_i.vmid_idx] || va_probe_i.ctx_mask[fill_i.ctx_idx])
+                    && (va_probe_i.vmid_mask[fill_i.vmid_idx]
+                        || va_probe_i.ctx_mask[fill_i.ctx_idx])
                     && fill_on_probe;
   assign fill_write = fill_take && !fill_fenced && fill_i.epoch == fill_current;
 
@@ -182,9 +184,11 @@ module dkt_vswc
 
   always_comb begin
     for (int entry = 0; entry < VSWC_ENTRIES; entry++) begin
-      stale[entry] = valid[entry]
-                  && (entries[entry].epoch.vs_epoch != ctx_state_i.vs_epoch[entries[entry].vmid_idx]
-                   || entries[entry].epoch.ctx_epoch != ctx_state_i.ctx_epoch[entries[entry].ctx_idx]);
+      tlb_epoch_t current;
+
+      current.vs_epoch = ctx_state_i.vs_epoch[entries[entry].vmid_idx];
+      current.ctx_epoch = ctx_state_i.ctx_epoch[entries[entry].ctx_idx];
+      stale[entry] = valid[entry] && entries[entry].epoch != current;
     end
   end
 
