@@ -181,6 +181,7 @@ module dkt_walk_commit
         end
       end
 
+      // l2 fill
       default: begin
         if (l2_fire) begin
           phase_d = COMMIT_IDLE;

@@ -272,6 +272,7 @@ module dkt_walk_step
         end
       end
 
+      // vs pte read
       default: begin
         level_below = state.vs_level - 2'd1;
         if (decide_pte.fault) begin

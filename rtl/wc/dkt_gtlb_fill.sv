@@ -90,6 +90,7 @@ module dkt_gtlb_fill
       FILL_CHECK: begin
         state_d = fenced ? FILL_IDLE : FILL_WRITE;
       end
+      // write
       default: begin
         if (fenced || op_i == OP_FILL_WRITE) begin
           state_d = FILL_IDLE;
