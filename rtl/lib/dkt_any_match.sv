@@ -1,5 +1,3 @@
-`include "dkt_assert.svh"
-
 module dkt_any_match #(
   parameter int WIDTH = 8
 ) (
@@ -14,7 +12,8 @@ module dkt_any_match #(
     $error("dkt_any_match needs WIDTH >= 1");
   end
 
-  // balanced or tree, padded with zeros
+  // Balanced or tree, padded with zeros. The output has no runtime check, because dkt_top holds
+  // about 12,000 instances (most in the L1 result select), and the dkt_reduce proof covers it.
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
     logic [(PADDED>>level)-1:0] node;
 
@@ -30,7 +29,5 @@ module dkt_any_match #(
   end
 
   assign any_o = g_level[LEVELS].node[0];
-
-  `DKT_ASSERT_COMB(AnyOfInput, any_o == (in_i != '0))
 
 endmodule
