@@ -8,7 +8,12 @@ module dkt_any_match #(
   localparam int LEVELS = $clog2(WIDTH);
   localparam int PADDED = 1 << LEVELS;
 
-  // balanced or tree, padded with zeros
+  if (WIDTH < 1) begin : g_width_check
+    $error("dkt_any_match needs WIDTH >= 1");
+  end
+
+  // Balanced or tree, padded with zeros. The output has no runtime check, because dkt_top holds
+  // about 12,000 instances (most in the L1 result select), and the dkt_reduce proof covers it.
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
     logic [(PADDED>>level)-1:0] node;
 

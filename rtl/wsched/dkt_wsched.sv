@@ -89,21 +89,17 @@ module dkt_wsched
   logic [VMID_IDX_W-1:0] oldest_vmid;
   logic oldest_found;
   logic [WALKERS-1:0] free_walkers;
+  logic [WALKERS-1:0] unused_free_grant;
   logic [WALKER_BITS-1:0] free_index;
   logic free_found;
 
   logic done_fire;
 
-  // ownership checks
-  logic [SLOTS-1:0] owner_live;
-  logic [PENDING_ENTRIES-1:0] pending_holds;
-  logic [PENDING_ENTRIES-1:0] pending_unique;
-  logic [WALKERS-1:0] walker_holds;
-  logic [WALKERS-1:0] walker_referenced;
-  logic start_key_held;
-  logic [WALKER_BITS-1:0] start_walker;
-  logic start_on_free;
-  logic start_from_pending;
+  // records and broadcast masks are sized by the package
+  if (WALKERS > NUM_WALKERS || PENDING_ENTRIES > PENDING_DEPTH || SLOTS > NUM_SLOTS)
+  begin : g_size_check
+    $error("dkt_wsched sizes must not exceed those of dkt_pkg");
+  end
 
   // ports come up one cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -292,17 +288,14 @@ module dkt_wsched
   assign free_walkers = walker_free_i & ~walker_busy_q
                       & ~({WALKERS{start_valid_q}} & (WALKERS'(1) << start_q.walker));
 
-  // only the index of the free walker is used
-  /* verilator lint_off PINCONNECTEMPTY */
   dkt_find_first #(
     .WIDTH(WALKERS)
   ) u_free_walker (
     .req_i  (free_walkers),
-    .grant_o(),
+    .grant_o(unused_free_grant),
     .index_o(free_index),
     .found_o(free_found)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
     oldest_key  = '0;
@@ -374,6 +367,17 @@ module dkt_wsched
   `DKT_ASSUME(AttachUnownedSlot, (attach_any & owned_q) == '0)
 
   // ownership checks, also read by name in the proof
+`ifdef DKT_ASSERT_LOGIC
+  logic [SLOTS-1:0] owner_live;
+  logic [PENDING_ENTRIES-1:0] pending_holds;
+  logic [PENDING_ENTRIES-1:0] pending_unique;
+  logic [WALKERS-1:0] walker_holds;
+  logic [WALKERS-1:0] walker_referenced;
+  logic start_key_held;
+  logic [WALKER_BITS-1:0] start_walker;
+  logic start_on_free;
+  logic start_from_pending;
+
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     logic live;
 
@@ -430,6 +434,7 @@ module dkt_wsched
   `DKT_ASSERT(PendingKeyUnique, pending_unique == '1)
   `DKT_ASSERT(StartOnFreeWalker, start_on_free)
   `DKT_ASSERT(StartFromPending, start_from_pending)
+`endif
 
   // slot owners and keys rebuilt from the ports
 `ifndef SYNTHESIS
