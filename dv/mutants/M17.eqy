@@ -25,8 +25,8 @@ gold-nomatch state_d*
 gate-nomatch state_d*
 gold-nomatch result_write*
 gate-nomatch result_write*
-gold-nomatch src_walk*
-gate-nomatch src_walk*
+gold-nomatch result_from_walk*
+gate-nomatch result_from_walk*
 gold-nomatch kept*
 gate-nomatch kept*
 gold-nomatch follow_gets*

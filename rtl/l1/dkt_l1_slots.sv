@@ -79,7 +79,7 @@ module dkt_l1_slots
   slot_state_e [L1_SLOTS-1:0] state_q;
   req_attr_t [L1_SLOTS-1:0] attr_q;
   slot_vec_t force_q;
-  slot_vec_t nofill_q;
+  slot_vec_t no_fill_q;
   slot_vec_t redo_q;
   slot_vec_t from_walk_q;
   slot_vec_t fill_pending_d;
@@ -108,7 +108,7 @@ module dkt_l1_slots
   slot_vec_t kept;
   slot_vec_t discard;
   slot_vec_t follow_gets;
-  slot_vec_t src_walk;
+  slot_vec_t result_from_walk;
   slot_vec_t result_write;
   slot_vec_t to_force;
   slot_vec_t killed;
@@ -158,15 +158,15 @@ module dkt_l1_slots
     assign free[slot] = state_q[slot] == SLOT_FREE;
     assign send[slot] = state_q[slot] == SLOT_SEND;
     assign open[slot] = (state_q[slot] == SLOT_SEND || state_q[slot] == SLOT_WAIT)
-                     && !nofill_q[slot];
+                     && !no_fill_q[slot];
     assign same_page[slot] = attr_q[slot].binding.ctx_idx == alloc_i.attr.binding.ctx_idx
                           && attr_q[slot].vpn == alloc_i.attr.vpn;
 
     assign own_walk[slot] = walk_valid_i && walk_slots_i[slot];
     assign follow_gets[slot] = state_q[slot] == SLOT_FOLLOW && kept[link_q[slot]];
-    assign src_walk[slot] = (state_q[slot] == SLOT_WAIT && own_walk[slot])
-                         || (state_q[slot] == SLOT_FOLLOW && own_walk[link_q[slot]])
-                         || (alloc_here[slot] && new_walk);
+    assign result_from_walk[slot] = (state_q[slot] == SLOT_WAIT && own_walk[slot])
+                                 || (state_q[slot] == SLOT_FOLLOW && own_walk[link_q[slot]])
+                                 || (alloc_here[slot] && new_walk);
     assign result_write[slot] = (state_q[slot] == SLOT_WAIT && kept[slot]) || follow_gets[slot]
                              || (alloc_here[slot] && new_gets);
 
@@ -185,7 +185,7 @@ module dkt_l1_slots
                         || (state_q[slot] == SLOT_RESULT && mark[slot])
                         || (state_q[slot] == SLOT_READY && mark[slot] && !resp_grant_i[slot]);
 
-    assign fill_want[slot] = !nofill_q[slot]
+    assign fill_want[slot] = !no_fill_q[slot]
                           && ((state_q[slot] == SLOT_RESULT
                           && result_q[slot].fault_point == FAULT_AT_NONE
                           && !result_q[slot].no_fill)
@@ -465,7 +465,7 @@ module dkt_l1_slots
       if (!rst_ni) begin
         state_q[slot]        <= SLOT_FREE;
         force_q[slot]        <= 1'b0;
-        nofill_q[slot]       <= 1'b0;
+        no_fill_q[slot]      <= 1'b0;
         redo_q[slot]         <= 1'b0;
         from_walk_q[slot]    <= 1'b0;
         fill_pending_q[slot] <= 1'b0;
@@ -477,14 +477,14 @@ module dkt_l1_slots
 
         // a lookup issued from now on comes after the fence, so a discard clears no-fill
         if (alloc_here[slot]) begin
-          attr_q[slot]   <= alloc_i.attr;
-          force_q[slot]  <= alloc_i.force_walk;
-          nofill_q[slot] <= mark_new;
-          redo_q[slot]   <= 1'b0;
-          link_q[slot]   <= primary_index;
+          attr_q[slot]    <= alloc_i.attr;
+          force_q[slot]   <= alloc_i.force_walk;
+          no_fill_q[slot] <= mark_new;
+          redo_q[slot]    <= 1'b0;
+          link_q[slot]    <= primary_index;
         end else begin
-          nofill_q[slot] <= state_d[slot] != SLOT_FREE && !discard[slot]
-                         && (nofill_q[slot] || mark[slot]);
+          no_fill_q[slot] <= state_d[slot] != SLOT_FREE && !discard[slot]
+                          && (no_fill_q[slot] || mark[slot]);
           redo_q[slot] <= state_q[slot] == SLOT_WAIT && !own[slot] && stale[slot];
           if (state_q[slot] == SLOT_RESULT && to_force[slot]) begin
             force_q[slot] <= 1'b1;
@@ -492,14 +492,14 @@ module dkt_l1_slots
         end
 
         if (result_write[slot]) begin
-          from_walk_q[slot] <= src_walk[slot];
+          from_walk_q[slot] <= result_from_walk[slot];
         end
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (result_write[slot]) begin
-        result_q[slot] <= src_walk[slot] ? walk_result_i : l2_result;
+        result_q[slot] <= result_from_walk[slot] ? walk_result_i : l2_result;
       end
       if (state_q[slot] == SLOT_RESULT) begin
         check_q[slot] <= check[slot];
@@ -580,8 +580,8 @@ module dkt_l1_slots
     `DKT_ASSERT(OneResultPerSlot, !(own_l2[slot] && own_walk[slot]))
     `DKT_ASSERT(
         FreeSlotClean,
-        state_q[slot] == SLOT_FREE |-> !nofill_q[slot] && !fill_pending_q[slot] && !redo_q[slot])
-    `DKT_ASSERT(RedoOnlyWaiting, redo_q[slot] |-> state_q[slot] == SLOT_WAIT && nofill_q[slot])
+        state_q[slot] == SLOT_FREE |-> !no_fill_q[slot] && !fill_pending_q[slot] && !redo_q[slot])
+    `DKT_ASSERT(RedoOnlyWaiting, redo_q[slot] |-> state_q[slot] == SLOT_WAIT && no_fill_q[slot])
   end
 
 endmodule
