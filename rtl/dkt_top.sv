@@ -419,6 +419,12 @@ module dkt_top
   localparam int unsigned R_STALL_W = $clog2(R_STALL_LIMIT + 2);
   localparam int unsigned LINKS = 2 * (NUM_CHILDREN + 1);
 
+  // axi read encodings of one aligned 8-byte beat
+  localparam logic [7:0] AXI_LEN_SINGLE = 8'd0;
+  localparam logic [2:0] AXI_SIZE_8 = 3'd3;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam int unsigned AXI_OFFSET_W = $clog2(AXI_DATA_W / 8);
+
   // terms of the properties are declared at module level, because the simulator samples
   // nets declared inside generate blocks after the clock edge
   logic [NUM_CORES-1:0] req_wait;
@@ -467,8 +473,8 @@ module dkt_top
   end
 
   // axi reads, one per id
-  assign ar_single_beat = axi_ar_o.len == '0 && axi_ar_o.size == 3'd3 && axi_ar_o.burst == 2'b01
-                       && axi_ar_o.addr[2:0] == '0;
+  assign ar_single_beat = axi_ar_o.len == AXI_LEN_SINGLE && axi_ar_o.size == AXI_SIZE_8
+                       && axi_ar_o.burst == AXI_BURST_INCR && axi_ar_o.addr[AXI_OFFSET_W-1:0] == '0;
   assign read_set = axi_ar_valid_o && axi_ar_ready_i ? NUM_WALKERS'(1) << axi_ar_o.id : '0;
   assign read_clear = axi_r_valid_i && axi_r_ready_o ? NUM_WALKERS'(1) << axi_r_i.id : '0;
 
