@@ -429,9 +429,6 @@ module dkt_top
   // nets declared inside generate blocks after the clock edge
   logic [NUM_CORES-1:0] req_wait;
   logic [NUM_CORES-1:0] resp_wait;
-  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] open_set;
-  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] open_clear;
-  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] resp_open_q;
   logic [NUM_CORES-1:0][DRAIN_OPEN_W-1:0] drain_open_q;
   logic [NUM_WALKERS-1:0] read_open_q;
   logic [NUM_WALKERS-1:0] read_set;
@@ -441,30 +438,34 @@ module dkt_top
 
   // core ports
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_check
-    assign req_wait[core] = core_req_valid_i[core] && !core_req_ready_o[core];
+    assign req_wait[core]  = core_req_valid_i[core] && !core_req_ready_o[core];
     assign resp_wait[core] = core_resp_valid_o[core] && !core_resp_ready_i[core];
-
-    assign open_set[core] = core_req_valid_i[core] && core_req_ready_o[core]
-                    ? NUM_REQ_IDS'(1) << core_req_i[core].id : '0;
-    assign open_clear[core] = core_resp_valid_o[core] && core_resp_ready_i[core]
-                      ? NUM_REQ_IDS'(1) << core_resp_o[core].id : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        resp_open_q[core]  <= '0;
         drain_open_q[core] <= '0;
       end else begin
-        resp_open_q[core] <= (resp_open_q[core] & ~open_clear[core]) | open_set[core];
         drain_open_q[core] <= drain_open_q[core] + DRAIN_OPEN_W'(drain_req)
                             - DRAIN_OPEN_W'(drain_done[core]);
       end
     end
 
+    dkt_id_tracker #(
+      .ID_W(REQ_ID_W)
+    ) u_ids (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (core_req_valid_i[core]),
+      .req_ready_i (core_req_ready_o[core]),
+      .req_id_i    (core_req_i[core].id),
+      .resp_valid_i(core_resp_valid_o[core]),
+      .resp_ready_i(core_resp_ready_i[core]),
+      .resp_id_i   (core_resp_o[core].id)
+    );
+
     `DKT_ASSUME(CoreReqHeld, req_wait[core] |=> core_req_valid_i[core] && $stable(core_req_i[core]))
-    `DKT_ASSUME(CoreReqIdFree, (open_set[core] & resp_open_q[core] & ~open_clear[core]) == '0)
     `DKT_ASSERT(CoreRespHeld,
                 resp_wait[core] |=> core_resp_valid_o[core] && $stable(core_resp_o[core]))
-    `DKT_ASSERT(CoreRespHasReq, core_resp_valid_o[core] |-> resp_open_q[core][core_resp_o[core].id])
     `DKT_ASSERT_KNOWN(CoreReadyKnown, core_req_ready_o[core])
     `DKT_ASSERT_KNOWN(CoreRespValidKnown, core_resp_valid_o[core])
     `DKT_ASSERT(CoreRespKnown, core_resp_valid_o[core] |-> !$isunknown(core_resp_o[core]))

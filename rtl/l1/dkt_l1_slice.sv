@@ -313,26 +313,18 @@ module dkt_l1_slice
 
   // request ids in flight, for the response checks
 `ifndef SYNTHESIS
-  logic [NUM_REQ_IDS-1:0] open_q;
-  logic [NUM_REQ_IDS-1:0] open_set;
-  logic [NUM_REQ_IDS-1:0] open_clear;
-
-  assign open_set = core_req_valid_i && core_req_ready_o ? NUM_REQ_IDS'(1) << core_req_i.id : '0;
-  assign open_clear = core_resp_valid_o && core_resp_ready_i
-                    ? NUM_REQ_IDS'(1) << core_resp_o.id : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q <= '0;
-    end else begin
-      open_q <= (open_q & ~open_clear) | open_set;
-    end
-  end
-
-  `DKT_ASSUME(
-      RequestIdFree,
-      core_req_valid_i && core_req_ready_o |-> !open_q[core_req_i.id] || open_clear[core_req_i.id])
-  `DKT_ASSERT(ResponseHasRequest, core_resp_valid_o |-> open_q[core_resp_o.id])
+  dkt_id_tracker #(
+    .ID_W(REQ_ID_W)
+  ) u_ids (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .req_valid_i (core_req_valid_i),
+    .req_ready_i (core_req_ready_o),
+    .req_id_i    (core_req_i.id),
+    .resp_valid_i(core_resp_valid_o),
+    .resp_ready_i(core_resp_ready_i),
+    .resp_id_i   (core_resp_o.id)
+  );
 `endif
 
   `DKT_ASSUME(CoreReqHeld, core_req_valid_i && !core_req_ready_o |=> core_req_valid_i && $stable
