@@ -50,10 +50,8 @@ module dkt_l1_array
   logic      [L1_ENTRIES-1:0]            used_set;
   logic      [L1_ENTRIES-1:0]            used_next;
   logic      [L1_ENTRIES-1:0]            write_entry;
-  // verilator lint_off UNUSEDSIGNAL
-  logic      [   ENTRY_W-1:0]            free_index;
-  logic      [   ENTRY_W-1:0]            cold_index;
-  // verilator lint_on UNUSEDSIGNAL
+  logic      [   ENTRY_W-1:0]            unused_free_index;
+  logic      [   ENTRY_W-1:0]            unused_cold_index;
   logic                                  free_found;
   logic                                  cold_found;
   logic                                  all_used;
@@ -138,7 +136,7 @@ module dkt_l1_array
   ) u_free (
     .req_i  (~valid_q),
     .grant_o(free_grant),
-    .index_o(free_index),
+    .index_o(unused_free_index),
     .found_o(free_found)
   );
 
@@ -147,7 +145,7 @@ module dkt_l1_array
   ) u_cold (
     .req_i  (~used_q),
     .grant_o(cold_grant),
-    .index_o(cold_index),
+    .index_o(unused_cold_index),
     .found_o(cold_found)
   );
 
