@@ -25,9 +25,9 @@ module dkt_l1_array
   input logic      [NUM_CUR-1:0] flush_i,
   input logic      [NUM_CUR-1:0] flush_global_i,
   // the g-stage flag of a kill does not concern combined entries
-  // verilator lint_off UNUSEDSIGNAL
+  /* verilator lint_off UNUSEDSIGNAL */
   input ctx_kill_t               kill_i,
-  // verilator lint_on UNUSEDSIGNAL
+  /* verilator lint_on UNUSEDSIGNAL */
   input va_probe_t               va_probe_i
 );
 

@@ -112,7 +112,7 @@ package dkt_l1_pkg;
   } req_decode_t;
 
   // functions take whole structs and read only some of their fields
-  // verilator lint_off UNUSEDSIGNAL
+  /* verilator lint_off UNUSEDSIGNAL */
 
   function automatic logic mode_active(logic [3:0] mode);
     return mode == MODE_SV39 || mode == MODE_SV48;
@@ -253,6 +253,6 @@ package dkt_l1_pkg;
     );
   endfunction
 
-  // verilator lint_on UNUSEDSIGNAL
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

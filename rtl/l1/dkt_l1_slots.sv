@@ -26,11 +26,11 @@ module dkt_l1_slots
 
   // contexts
   // slots read the vs and context epochs and size bits, and the context masks only
-  // verilator lint_off UNUSEDSIGNAL
+  /* verilator lint_off UNUSEDSIGNAL */
   input ctx_state_t               ctx_state_i,
   input ctx_kill_t                kill_i,
   input va_probe_t                va_probe_i,
-  // verilator lint_on UNUSEDSIGNAL
+  /* verilator lint_on UNUSEDSIGNAL */
   input logic       [NUM_CUR-1:0] cur_valid_i,
   input ctx_bind_t  [NUM_CUR-1:0] cur_bind_i,
   input logic                     rebind_i,
