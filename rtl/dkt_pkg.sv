@@ -25,6 +25,23 @@ package dkt_pkg;
   localparam int unsigned VMID_W = 14;
   localparam int unsigned PTE_W = 64;
 
+  // address widths that the modes check, GPA_W is the sv48x4 one
+  localparam int unsigned SV39_VA_W = 39;
+  localparam int unsigned SV48_VA_W = 48;
+  localparam int unsigned SV39X4_GPA_W = 41;
+
+  // 4k page number bits inside each larger page
+  localparam int unsigned PAGES_IN_64K_W = 4;
+  localparam int unsigned PAGES_IN_2M_W = 9;
+  localparam int unsigned PAGES_IN_1G_W = 18;
+  localparam int unsigned PAGES_IN_512G_W = 27;
+
+  // fields of the port and table formats
+  localparam int unsigned MODE_W = 4;
+  localparam int unsigned EXC_W = 5;
+  localparam int unsigned PBMT_W = 2;
+  localparam int unsigned LEVEL_W = 2;
+
   // arrays
   localparam int unsigned L1_ENTRIES = REDUCED ? 4 : 64;
   localparam int unsigned L1_SLOTS = REDUCED ? 2 : 8;
@@ -77,20 +94,20 @@ package dkt_pkg;
   localparam int unsigned AXI_ID_W = WALKER_W;
 
   // exception codes
-  localparam logic [4:0] EXC_INST_ACCESS = 5'd1;
-  localparam logic [4:0] EXC_LOAD_ACCESS = 5'd5;
-  localparam logic [4:0] EXC_STORE_ACCESS = 5'd7;
-  localparam logic [4:0] EXC_INST_PAGE = 5'd12;
-  localparam logic [4:0] EXC_LOAD_PAGE = 5'd13;
-  localparam logic [4:0] EXC_STORE_PAGE = 5'd15;
-  localparam logic [4:0] EXC_INST_GUEST_PAGE = 5'd20;
-  localparam logic [4:0] EXC_LOAD_GUEST_PAGE = 5'd21;
-  localparam logic [4:0] EXC_STORE_GUEST_PAGE = 5'd23;
+  localparam logic [EXC_W-1:0] EXC_INST_ACCESS = 5'd1;
+  localparam logic [EXC_W-1:0] EXC_LOAD_ACCESS = 5'd5;
+  localparam logic [EXC_W-1:0] EXC_STORE_ACCESS = 5'd7;
+  localparam logic [EXC_W-1:0] EXC_INST_PAGE = 5'd12;
+  localparam logic [EXC_W-1:0] EXC_LOAD_PAGE = 5'd13;
+  localparam logic [EXC_W-1:0] EXC_STORE_PAGE = 5'd15;
+  localparam logic [EXC_W-1:0] EXC_INST_GUEST_PAGE = 5'd20;
+  localparam logic [EXC_W-1:0] EXC_LOAD_GUEST_PAGE = 5'd21;
+  localparam logic [EXC_W-1:0] EXC_STORE_GUEST_PAGE = 5'd23;
 
   // satp and hgatp mode field
-  localparam logic [3:0] MODE_BARE = 4'd0;
-  localparam logic [3:0] MODE_SV39 = 4'd8;
-  localparam logic [3:0] MODE_SV48 = 4'd9;
+  localparam logic [MODE_W-1:0] MODE_BARE = 4'd0;
+  localparam logic [MODE_W-1:0] MODE_SV39 = 4'd8;
+  localparam logic [MODE_W-1:0] MODE_SV48 = 4'd9;
 
   typedef enum logic [1:0] {
     OP_TRANSLATE   = 2'd0,
@@ -135,9 +152,9 @@ package dkt_pkg;
 
   // satp, vsatp and hgatp share one layout, the vmid sits in id[VMID_W-1:0]
   typedef struct packed {
-    logic [3:0] mode;
+    logic [MODE_W-1:0] mode;
     logic [ASID_W-1:0] id;
-    logic [PPN_W-1:0] ppn;
+    logic [PPN_W-1:0]  ppn;
   } atp_t;
 
   typedef struct packed {
@@ -169,11 +186,11 @@ package dkt_pkg;
   typedef struct packed {
     logic [REQ_ID_W-1:0] id;
     resp_status_e status;
-    logic [4:0] cause;
+    logic [EXC_W-1:0] cause;
     logic [PPN_W-1:0] ppn;
     page_size_e size;
     perm_t perm;
-    logic [1:0] pbmt;
+    logic [PBMT_W-1:0] pbmt;
     logic [XLEN-1:0] gpa;
     logic implicit_access;
   } core_resp_t;
@@ -201,7 +218,7 @@ package dkt_pkg;
     page_size_e vs_size;
     vs_perm_t vs_perm;
     g_perm_t g_perm;
-    logic [1:0] pbmt;
+    logic [PBMT_W-1:0] pbmt;
     logic global_map;
   } tlb_data_t;
 
@@ -343,7 +360,7 @@ package dkt_pkg;
   typedef struct packed {
     logic [WALKER_W-1:0] walker;
     logic hit;
-    logic [1:0] level;
+    logic [LEVEL_W-1:0] level;
     logic [PPN_W-1:0] table_ppn;
   } vswc_resp_t;
 
@@ -352,7 +369,7 @@ package dkt_pkg;
     logic [CTX_IDX_W-1:0] ctx_idx;
     tlb_epoch_t epoch;
     logic [VPN_W-1:0] vpn;
-    logic [1:0] level;
+    logic [LEVEL_W-1:0] level;
     logic [PPN_W-1:0] table_ppn;
   } vswc_fill_t;
 
@@ -369,9 +386,9 @@ package dkt_pkg;
     logic [PPN_W-1:0] ppn;
     page_size_e size;
     g_perm_t perm;
-    logic [1:0] pbmt;
+    logic [PBMT_W-1:0] pbmt;
     logic table_hit;
-    logic [1:0] table_level;
+    logic [LEVEL_W-1:0] table_level;
     logic [PPN_W-1:0] table_ppn;
   } gtlb_resp_t;
 
@@ -383,14 +400,14 @@ package dkt_pkg;
     page_size_e size;
     logic [PPN_W-1:0] ppn;
     g_perm_t perm;
-    logic [1:0] pbmt;
+    logic [PBMT_W-1:0] pbmt;
   } gtlb_fill_t;
 
   typedef struct packed {
     logic [VMID_IDX_W-1:0] vmid_idx;
     logic [EPOCH_W-1:0] g_epoch;
     logic [GPPN_W-1:0] gppn;
-    logic [1:0] level;
+    logic [LEVEL_W-1:0] level;
     logic [PPN_W-1:0] table_ppn;
   } gwc_fill_t;
 
@@ -486,7 +503,12 @@ package dkt_pkg;
     SDN_MSG_HOLD = 3'd4
   } sdn_msg_e;
 
-  localparam int unsigned SDN_USED_W = 3 + INST_W + SDN_TAG_W + 2 + 3 + VMID_W + ASID_W + GPPN_W + 1;
+  localparam int unsigned SDN_MSG_W = $bits(sdn_msg_e);
+  localparam int unsigned SDN_OP_W = $bits(req_op_e);
+
+  // message, origin, tag, op, virt and the two x0 flags, vmid, rs2, page and hold
+  localparam int unsigned SDN_USED_W = SDN_MSG_W + INST_W + SDN_TAG_W + SDN_OP_W + 3 + VMID_W
+                                     + ASID_W + GPPN_W + 1;
 
   typedef struct packed {
     sdn_msg_e msg;
@@ -517,10 +539,10 @@ package dkt_pkg;
   function automatic logic [VPN_W-1:0] size_mask(page_size_e size);
     unique case (size)
       SIZE_4K:  return '1;
-      SIZE_64K: return {{(VPN_W - 4) {1'b1}}, 4'h0};
-      SIZE_2M:  return {{(VPN_W - 9) {1'b1}}, 9'h0};
-      SIZE_1G:  return {{(VPN_W - 18) {1'b1}}, 18'h0};
-      default:  return {{(VPN_W - 27) {1'b1}}, 27'h0};
+      SIZE_64K: return {{(VPN_W - PAGES_IN_64K_W) {1'b1}}, {PAGES_IN_64K_W{1'b0}}};
+      SIZE_2M:  return {{(VPN_W - PAGES_IN_2M_W) {1'b1}}, {PAGES_IN_2M_W{1'b0}}};
+      SIZE_1G:  return {{(VPN_W - PAGES_IN_1G_W) {1'b1}}, {PAGES_IN_1G_W{1'b0}}};
+      default:  return {{(VPN_W - PAGES_IN_512G_W) {1'b1}}, {PAGES_IN_512G_W{1'b0}}};
     endcase
   endfunction
 

@@ -18,9 +18,9 @@ package dkt_l1_pkg;
   } leaf_span_e;
 
   // page number bits just above each span
-  localparam int unsigned REGION_W = 9;
-  localparam int unsigned REGION_1G_LSB = 18;
-  localparam int unsigned REGION_512G_LSB = 27;
+  localparam int unsigned REGION_W = PAGES_IN_512G_W - PAGES_IN_1G_W;
+  localparam int unsigned REGION_1G_LSB = PAGES_IN_1G_W;
+  localparam int unsigned REGION_512G_LSB = PAGES_IN_512G_W;
 
   // translate request as held in the slice pipeline
   typedef struct packed {
@@ -114,7 +114,7 @@ package dkt_l1_pkg;
   // functions take whole structs and read only some of their fields
   /* verilator lint_off UNUSEDSIGNAL */
 
-  function automatic logic mode_active(logic [3:0] mode);
+  function automatic logic mode_active(logic [MODE_W-1:0] mode);
     return mode == MODE_SV39 || mode == MODE_SV48;
   endfunction
 
@@ -132,9 +132,11 @@ package dkt_l1_pkg;
     decode.span = decode.vs_active && req.satp.mode == MODE_SV39 ? SPAN_1G : SPAN_512G;
 
     // address checks
-    canonical = req.satp.mode == MODE_SV39 ? (&rs1[XLEN-1:38] || !(|rs1[XLEN-1:38]))
-                                           : (&rs1[XLEN-1:47] || !(|rs1[XLEN-1:47]));
-    gpa_in_range = req.hgatp.mode == MODE_SV39 ? !(|rs1[XLEN-1:41]) : !(|rs1[XLEN-1:50]);
+    canonical = req.satp.mode == MODE_SV39
+              ? (&rs1[XLEN-1:SV39_VA_W-1] || !(|rs1[XLEN-1:SV39_VA_W-1]))
+              : (&rs1[XLEN-1:SV48_VA_W-1] || !(|rs1[XLEN-1:SV48_VA_W-1]));
+    gpa_in_range = req.hgatp.mode == MODE_SV39 ? !(|rs1[XLEN-1:SV39X4_GPA_W])
+                                              : !(|rs1[XLEN-1:GPA_W]);
 
     if (decode.identity) begin
       decode.fault = |rs1[XLEN-1:PA_W];

@@ -7,12 +7,12 @@ module dkt_pte
   input logic clk_i,
   input logic rst_ni,
 
-  input logic             valid_i,
-  input pte_t             pte_i,
-  input logic             bus_error_i,
-  input logic [      1:0] level_i,
-  input logic             g_stage_i,
-  input logic [PPN_W-1:0] page_i,
+  input logic               valid_i,
+  input pte_t               pte_i,
+  input logic               bus_error_i,
+  input logic [LEVEL_W-1:0] level_i,
+  input logic               g_stage_i,
+  input logic [  PPN_W-1:0] page_i,
 
   output logic        valid_o,
   output pte_result_t result_o
@@ -58,9 +58,8 @@ module dkt_pte
   `DKT_ASSERT(InputDataKnown, valid_i |-> !$isunknown({pte_i, bus_error_i, level_i, g_stage_i}))
   `DKT_ASSERT(
       NapotOnlyAtLevelZero,
-      valid_i && !result_d.fault && result_d.leaf && result_d.size == SIZE_64K |-> level_i == 2'd0)
-  `DKT_ASSERT(PointerAboveLevelZero,
-              valid_i && !result_d.fault && !result_d.leaf |-> level_i != 2'd0)
+      valid_i && !result_d.fault && result_d.leaf && result_d.size == SIZE_64K |-> level_i == '0)
+  `DKT_ASSERT(PointerAboveLevelZero, valid_i && !result_d.fault && !result_d.leaf |-> level_i != '0)
   `DKT_ASSERT(AccessFaultOnError,
               valid_i && bus_error_i |-> result_d.fault && result_d.fault_class == FAULT_ACCESS)
 

@@ -1,16 +1,15 @@
 package dkt_pte_pkg;
   import dkt_pkg::*;
 
-  localparam logic [1:0] PBMT_PMA = 2'd0;
-  localparam logic [1:0] PBMT_RESERVED = 2'd3;
-  localparam logic [3:0] NAPOT_64K = 4'b1000;
+  localparam logic [PBMT_W-1:0] PBMT_PMA = 2'd0;
+  localparam logic [PBMT_W-1:0] PBMT_RESERVED = 2'd3;
+  localparam logic [PAGES_IN_64K_W-1:0] NAPOT_64K = 4'b1000;
 
-  // page number width of the sv39x4 guest-physical range
-  localparam int unsigned SV39X4_GPPN_W = 29;
+  localparam int unsigned SV39X4_GPPN_W = SV39X4_GPA_W - PAGE_OFFSET_W;
 
   typedef struct packed {
     logic n;
-    logic [1:0] pbmt;
+    logic [PBMT_W-1:0] pbmt;
     logic [6:0] reserved;
     logic [PPN_W-1:0] ppn;
     logic [1:0] rsw;
@@ -26,7 +25,7 @@ package dkt_pte_pkg;
 
   typedef struct packed {
     resp_status_e status;
-    logic [4:0]   cause;
+    logic [EXC_W-1:0] cause;
   } access_check_t;
 
   // structural outcome of one pte beat
@@ -41,7 +40,7 @@ package dkt_pte_pkg;
   // checks read only the pte and address bits that apply to them
   /* verilator lint_off UNUSEDSIGNAL */
 
-  function automatic logic [4:0] cause_for(resp_status_e status, access_e access);
+  function automatic logic [EXC_W-1:0] cause_for(resp_status_e status, access_e access);
     unique case (status)
       RESP_PAGE_FAULT:
       return access == ACC_STORE ? EXC_STORE_PAGE :
@@ -52,7 +51,7 @@ package dkt_pte_pkg;
       RESP_ACCESS_FAULT:
       return access == ACC_STORE ? EXC_STORE_ACCESS :
              access == ACC_EXEC ? EXC_INST_ACCESS : EXC_LOAD_ACCESS;
-      default: return 5'd0;
+      default: return '0;
     endcase
   endfunction
 
@@ -108,11 +107,11 @@ package dkt_pte_pkg;
   endfunction
 
   // page sizes and masks
-  function automatic page_size_e level_size(logic [1:0] level);
+  function automatic page_size_e level_size(logic [LEVEL_W-1:0] level);
     unique case (level)
-      2'd0: return SIZE_4K;
-      2'd1: return SIZE_2M;
-      2'd2: return SIZE_1G;
+      LEVEL_W'(0): return SIZE_4K;
+      LEVEL_W'(1): return SIZE_2M;
+      LEVEL_W'(2): return SIZE_1G;
       default: return SIZE_512G;
     endcase
   endfunction
@@ -121,10 +120,10 @@ package dkt_pte_pkg;
   function automatic logic [PPN_W-1:0] page_offset_mask(page_size_e size);
     unique case (size)
       SIZE_4K:  return '0;
-      SIZE_64K: return PPN_W'(20'h0000f);
-      SIZE_2M:  return PPN_W'(20'h001ff);
-      SIZE_1G:  return PPN_W'(20'h3ffff);
-      default:  return PPN_W'(28'h7ffffff);
+      SIZE_64K: return PPN_W'({PAGES_IN_64K_W{1'b1}});
+      SIZE_2M:  return PPN_W'({PAGES_IN_2M_W{1'b1}});
+      SIZE_1G:  return PPN_W'({PAGES_IN_1G_W{1'b1}});
+      default:  return PPN_W'({PAGES_IN_512G_W{1'b1}});
     endcase
   endfunction
 
@@ -144,12 +143,12 @@ package dkt_pte_pkg;
     return (leaf_ppn & ~mask) | (page & mask);
   endfunction
 
-  function automatic logic superpage_misaligned(logic [PPN_W-1:0] ppn, logic [1:0] level);
+  function automatic logic superpage_misaligned(logic [PPN_W-1:0] ppn, logic [LEVEL_W-1:0] level);
     unique case (level)
-      2'd0: return 1'b0;
-      2'd1: return ppn[8:0] != '0;
-      2'd2: return ppn[17:0] != '0;
-      default: return ppn[26:0] != '0;
+      LEVEL_W'(0): return 1'b0;
+      LEVEL_W'(1): return ppn[PAGES_IN_2M_W-1:0] != '0;
+      LEVEL_W'(2): return ppn[PAGES_IN_1G_W-1:0] != '0;
+      default: return ppn[PAGES_IN_512G_W-1:0] != '0;
     endcase
   endfunction
 
@@ -162,28 +161,29 @@ package dkt_pte_pkg;
   endfunction
 
   // faults that do not depend on the access, for a pte of either stage
-  function automatic logic pte_malformed(pte_t pte, logic [1:0] level, logic g_stage);
+  function automatic logic pte_malformed(pte_t pte, logic [LEVEL_W-1:0] level, logic g_stage);
     logic leaf;
     logic fault;
     leaf  = pte.r || pte.x;
     fault = !pte.v || (pte.w && !pte.r) || pte.reserved != '0 || pte.pbmt == PBMT_RESERVED;
     if (!leaf) begin
-      fault |= pte.pbmt != PBMT_PMA || pte.n || pte.d || pte.a || pte.u || level == 2'd0;
+      fault |= pte.pbmt != PBMT_PMA || pte.n || pte.d || pte.a || pte.u || level == '0;
     end else begin
       fault |= !pte.a;
       fault |= g_stage && !pte.u;
-      fault |= pte.n && (level != 2'd0 || pte.ppn[3:0] != NAPOT_64K);
+      fault |= pte.n && (level != '0 || pte.ppn[PAGES_IN_64K_W-1:0] != NAPOT_64K);
       fault |= superpage_misaligned(pte.ppn, level);
     end
     return fault;
   endfunction
 
-  function automatic page_size_e pte_size(pte_t pte, logic [1:0] level);
+  function automatic page_size_e pte_size(pte_t pte, logic [LEVEL_W-1:0] level);
     return pte.n ? SIZE_64K : level_size(level);
   endfunction
 
   // effective memory type, a vs type other than pma wins over the g type
-  function automatic logic [1:0] combine_pbmt(logic [1:0] vs_pbmt, logic [1:0] g_pbmt);
+  function automatic logic [PBMT_W-1:0] combine_pbmt(logic [PBMT_W-1:0] vs_pbmt,
+                                                     logic [PBMT_W-1:0] g_pbmt);
     return vs_pbmt != PBMT_PMA ? vs_pbmt : g_pbmt;
   endfunction
 
