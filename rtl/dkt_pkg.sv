@@ -68,7 +68,8 @@ package dkt_pkg;
   localparam int unsigned CTX_IDX_W = $clog2(CTX_ENTRIES);
   localparam int unsigned EPOCH_W = 8;
   localparam int unsigned SCRUB_LATENCY = 4;
-  localparam int unsigned NUM_CUR_REFS = 2 * NUM_CORES;
+  localparam int unsigned NUM_CUR = 2;
+  localparam int unsigned NUM_CUR_REFS = NUM_CUR * NUM_CORES;
 
   // copies of the kill and the address probe, one per group of consumers
   localparam int unsigned SLICES_PER_KILL = 4;

@@ -60,7 +60,7 @@ module dkt_l1
       .resolve_done_i   (resolve_done_i[core]),
       .resolve_bind_i   (resolve_bind_i),
       .ctx_state_i      (ctx_state_i),
-      .cur_ref_o        (cur_ref_o[2*core+:2]),
+      .cur_ref_o        (cur_ref_o[NUM_CUR*core+:NUM_CUR]),
       .slot_ref_o       (slot_ref_o[L1_SLOTS*core+:L1_SLOTS]),
       .l2_req_valid_o   (l2_req_valid_o[core]),
       .l2_req_ready_i   (l2_req_ready_i[core]),

@@ -69,7 +69,7 @@ module dkt_l1_context
   assign rebind_o = state_q == RESOLVE_WAIT && resolve_done_i;
 
   // entries of a replaced context go, global ones stay while the vmid index is kept
-  assign flush_o = rebind_o ? (virt ? 2'b10 : 2'b01) : '0;
+  assign flush_o = rebind_o ? NUM_CUR'(1) << virt : '0;
 
   for (genvar cur = 0; cur < NUM_CUR; cur++) begin : g_cur
     assign flush_global_o[cur] = flush_o[cur]

@@ -2,7 +2,6 @@ package dkt_l1_pkg;
   import dkt_pkg::*;
 
   localparam int unsigned ENTRY_W = $clog2(L1_ENTRIES);
-  localparam int unsigned NUM_CUR = 2;
 
   // response sources in arbiter order
   localparam int unsigned RESP_SOURCES = L1_SLOTS + 2;

@@ -35,6 +35,7 @@ module dkt_l1_resp
   localparam int unsigned DRAIN_INDEX_W = $clog2(DRAIN_DEPTH);
   localparam int unsigned DRAIN_COUNT_W = $clog2(DRAIN_DEPTH + 1);
   localparam logic [DRAIN_INDEX_W-1:0] DRAIN_LAST = DRAIN_INDEX_W'(DRAIN_DEPTH - 1);
+  localparam int unsigned RESP_GROUPS = 3;
 
   logic       [         NUM_REQ_IDS-1:0] fence_pending_d;
   logic       [         NUM_REQ_IDS-1:0] fence_pending_q;
@@ -56,8 +57,8 @@ module dkt_l1_resp
   logic                                  lock_q;
   logic                                  found;
   logic                                  taken;
-  logic       [                     2:0] group_select;
-  core_resp_t [                     2:0] group_resp;
+  logic       [         RESP_GROUPS-1:0] group_select;
+  core_resp_t [         RESP_GROUPS-1:0] group_resp;
 
   logic                                  drain_new_q;
   logic                                  drain_held_q;
@@ -152,7 +153,7 @@ module dkt_l1_resp
 
   dkt_l1_onehot_mux #(
     .data_t(core_resp_t),
-    .COUNT (3)
+    .COUNT (RESP_GROUPS)
   ) u_resp_mux (
     .select_i(group_select),
     .data_i  (group_resp),
