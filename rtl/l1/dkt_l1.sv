@@ -1,3 +1,5 @@
+`include "dkt_assert.svh"
+
 module dkt_l1
   import dkt_pkg::*;
 (
@@ -81,5 +83,8 @@ module dkt_l1
       .drain_done_o     (drain_done_o[core])
     );
   end
+
+  // one bind bus serves every slice
+  `DKT_ASSERT_ONEHOT0(ResolveDoneOneHot, resolve_done_i)
 
 endmodule
