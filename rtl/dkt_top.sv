@@ -2,6 +2,8 @@
 
 module dkt_top
   import dkt_pkg::*;
+  import dkt_l2_pkg::l2_set_t;
+  import dkt_gtlb_pkg::gtlb_set_t;
 (
   input logic   clk_i,
   input logic   rst_ni,
@@ -41,107 +43,107 @@ module dkt_top
 );
 
   // context resolve
-  logic          [        NUM_CORES-1:0]                      resolve_valid;
-  logic          [        NUM_CORES-1:0]                      resolve_ready;
-  ctx_key_t      [        NUM_CORES-1:0]                      resolve_key;
-  logic          [        NUM_CORES-1:0]                      resolve_done;
-  ctx_bind_t                                                  resolve_bind;
-  ctx_state_t                                                 ctx_state;
+  logic          [    NUM_CORES-1:0]               resolve_valid;
+  logic          [    NUM_CORES-1:0]               resolve_ready;
+  ctx_key_t      [    NUM_CORES-1:0]               resolve_key;
+  logic          [    NUM_CORES-1:0]               resolve_done;
+  ctx_bind_t                                       resolve_bind;
+  ctx_state_t                                      ctx_state;
 
   // pinning references
-  ctx_ref_t      [     NUM_CUR_REFS-1:0]                      cur_ref;
-  ctx_ref_t      [        NUM_SLOTS-1:0]                      slot_ref;
-  ctx_ref_t      [    PENDING_DEPTH-1:0]                      pending_ref;
-  ctx_ref_t      [      NUM_WALKERS-1:0]                      walker_ref;
+  ctx_ref_t      [ NUM_CUR_REFS-1:0]               cur_ref;
+  ctx_ref_t      [    NUM_SLOTS-1:0]               slot_ref;
+  ctx_ref_t      [PENDING_DEPTH-1:0]               pending_ref;
+  ctx_ref_t      [  NUM_WALKERS-1:0]               walker_ref;
 
   // l2 lookups and misses
-  logic          [        NUM_CORES-1:0]                      l2_req_valid;
-  logic          [        NUM_CORES-1:0]                      l2_req_ready;
-  l2_req_t       [        NUM_CORES-1:0]                      l2_req;
-  logic          [        NUM_CORES-1:0]                      l2_resp_valid;
-  l2_resp_t      [        NUM_CORES-1:0]                      l2_resp;
-  logic          [       MISS_LANES-1:0]                      miss_valid;
-  logic          [       MISS_LANES-1:0]                      miss_ready;
-  miss_req_t     [       MISS_LANES-1:0]                      miss;
+  logic          [    NUM_CORES-1:0]               l2_req_valid;
+  logic          [    NUM_CORES-1:0]               l2_req_ready;
+  l2_req_t       [    NUM_CORES-1:0]               l2_req;
+  logic          [    NUM_CORES-1:0]               l2_resp_valid;
+  l2_resp_t      [    NUM_CORES-1:0]               l2_resp;
+  logic          [   MISS_LANES-1:0]               miss_valid;
+  logic          [   MISS_LANES-1:0]               miss_ready;
+  miss_req_t     [   MISS_LANES-1:0]               miss;
 
   // walks
-  logic                                                       start_valid;
-  logic                                                       start_ready;
-  walk_start_t                                                start;
-  logic          [      NUM_WALKERS-1:0]                      walker_free;
-  logic          [      NUM_WALKERS-1:0]                      walker_attach_ok;
-  logic                                                       done_valid;
-  logic                                                       done_ready;
-  walk_done_t                                                 done;
-  walk_bcast_t                                                walk_bcast;
-  logic          [        CTX_IDX_W-1:0]                      ctx_read_idx;
-  ctx_key_t                                                   ctx_read_key;
+  logic                                            start_valid;
+  logic                                            start_ready;
+  walk_start_t                                     start;
+  logic          [  NUM_WALKERS-1:0]               walker_free;
+  logic          [  NUM_WALKERS-1:0]               walker_attach_ok;
+  logic                                            done_valid;
+  logic                                            done_ready;
+  walk_done_t                                      done;
+  walk_bcast_t                                     walk_bcast;
+  logic          [    CTX_IDX_W-1:0]               ctx_read_idx;
+  ctx_key_t                                        ctx_read_key;
 
   // commits
-  logic                                                       l2_fill_valid;
-  logic                                                       l2_fill_ready;
-  l2_fill_t                                                   l2_fill;
-  logic                                                       l2_fill_note_valid;
-  l2_fill_note_t                                              l2_fill_note;
-  logic                                                       g_fill_note_valid;
-  g_fill_note_t                                               g_fill_note;
-  logic                                                       split_valid;
-  split_note_t                                                split;
+  logic                                            l2_fill_valid;
+  logic                                            l2_fill_ready;
+  l2_fill_t                                        l2_fill;
+  logic                                            l2_fill_note_valid;
+  l2_fill_note_t                                   l2_fill_note;
+  logic                                            g_fill_note_valid;
+  g_fill_note_t                                    g_fill_note;
+  logic                                            split_valid;
+  split_note_t                                     split;
 
   // walk caches
-  logic                                                       vswc_req_valid;
-  logic                                                       vswc_req_ready;
-  vswc_req_t                                                  vswc_req;
-  logic                                                       vswc_resp_valid;
-  vswc_resp_t                                                 vswc_resp;
-  logic                                                       vswc_fill_valid;
-  logic                                                       vswc_fill_ready;
-  vswc_fill_t                                                 vswc_fill;
-  logic                                                       gtlb_req_valid;
-  logic                                                       gtlb_req_ready;
-  gtlb_req_t                                                  gtlb_req;
-  logic                                                       gtlb_resp_valid;
-  gtlb_resp_t                                                 gtlb_resp;
-  logic                                                       gtlb_fill_valid;
-  logic                                                       gtlb_fill_ready;
-  gtlb_fill_t                                                 gtlb_fill;
-  logic                                                       gwc_fill_valid;
-  logic                                                       gwc_fill_ready;
-  gwc_fill_t                                                  gwc_fill;
+  logic                                            vswc_req_valid;
+  logic                                            vswc_req_ready;
+  vswc_req_t                                       vswc_req;
+  logic                                            vswc_resp_valid;
+  vswc_resp_t                                      vswc_resp;
+  logic                                            vswc_fill_valid;
+  logic                                            vswc_fill_ready;
+  vswc_fill_t                                      vswc_fill;
+  logic                                            gtlb_req_valid;
+  logic                                            gtlb_req_ready;
+  gtlb_req_t                                       gtlb_req;
+  logic                                            gtlb_resp_valid;
+  gtlb_resp_t                                      gtlb_resp;
+  logic                                            gtlb_fill_valid;
+  logic                                            gtlb_fill_ready;
+  gtlb_fill_t                                      gtlb_fill;
+  logic                                            gwc_fill_valid;
+  logic                                            gwc_fill_ready;
+  gwc_fill_t                                       gwc_fill;
 
   // fences
-  logic          [        NUM_CORES-1:0]                      fence_valid;
-  logic          [        NUM_CORES-1:0]                      fence_ready;
-  fence_req_t    [        NUM_CORES-1:0]                      fence;
-  logic          [        NUM_CORES-1:0]                      fence_done;
-  logic          [        NUM_CORES-1:0][       REQ_ID_W-1:0] fence_done_id;
-  logic                                                       cmd_valid;
-  fence_cmd_t                                                 cmd;
-  logic                                                       cmd_status_valid;
-  logic                                                       cmd_blocked;
-  ctx_kill_t     [      KILL_COPIES-1:0]                      kill;
-  va_probe_t     [      KILL_COPIES-1:0]                      va_probe;
-  gpa_probe_t                                                 gpa_probe;
-  logic                                                       l2_probe_ready;
-  logic                                                       l2_probe_done;
-  logic                                                       gtlb_probe_ready;
-  logic                                                       gtlb_probe_done;
-  logic                                                       drain_req;
-  logic          [        NUM_CORES-1:0]                      drain_done;
-  logic                                                       restart_hold;
-  logic                                                       walk_hold;
+  logic          [    NUM_CORES-1:0]               fence_valid;
+  logic          [    NUM_CORES-1:0]               fence_ready;
+  fence_req_t    [    NUM_CORES-1:0]               fence;
+  logic          [    NUM_CORES-1:0]               fence_done;
+  logic          [    NUM_CORES-1:0][REQ_ID_W-1:0] fence_done_id;
+  logic                                            cmd_valid;
+  fence_cmd_t                                      cmd;
+  logic                                            cmd_status_valid;
+  logic                                            cmd_blocked;
+  ctx_kill_t     [  KILL_COPIES-1:0]               kill;
+  va_probe_t     [  KILL_COPIES-1:0]               va_probe;
+  gpa_probe_t                                      gpa_probe;
+  logic                                            l2_probe_ready;
+  logic                                            l2_probe_done;
+  logic                                            gtlb_probe_ready;
+  logic                                            gtlb_probe_done;
+  logic                                            drain_req;
+  logic          [    NUM_CORES-1:0]               drain_done;
+  logic                                            restart_hold;
+  logic                                            walk_hold;
 
   // scrubber
-  logic                                                       ctx_urgent;
-  logic                                                       sweep_start;
-  logic                                                       sweep_done;
-  logic                                                       scrub_urgent;
-  logic          [         L2_BANKS-1:0]                      l2_scrub_valid;
-  logic          [         L2_BANKS-1:0]                      l2_scrub_ready;
-  logic          [         L2_BANKS-1:0][$clog2(L2_SETS)-1:0] l2_scrub_set;
-  logic                                                       gtlb_scrub_valid;
-  logic                                                       gtlb_scrub_ready;
-  logic          [$clog2(GTLB_SETS)-1:0]                      gtlb_scrub_set;
+  logic                                            ctx_urgent;
+  logic                                            sweep_start;
+  logic                                            sweep_done;
+  logic                                            scrub_urgent;
+  logic          [     L2_BANKS-1:0]               l2_scrub_valid;
+  logic          [     L2_BANKS-1:0]               l2_scrub_ready;
+  l2_set_t       [     L2_BANKS-1:0]               l2_scrub_set;
+  logic                                            gtlb_scrub_valid;
+  logic                                            gtlb_scrub_ready;
+  gtlb_set_t                                       gtlb_scrub_set;
 
   dkt_l1 u_l1 (
     .clk_i            (clk_i),
