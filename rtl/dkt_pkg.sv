@@ -223,8 +223,8 @@ package dkt_pkg;
     logic global_map;
   } tlb_data_t;
 
-  // context key, normalized by the slice: zero g fields when virt is low,
-  // zero asid and ppn when the vs stage is bare
+  // context key as the slice normalizes it, with zero g fields when virt is low and zero asid
+  // and ppn when the vs stage is bare
   typedef struct packed {
     logic virt;
     atp_t vs_atp;
@@ -340,7 +340,7 @@ package dkt_pkg;
     logic [EPOCH_W-1:0] g_epoch;
   } g_fill_note_t;
 
-  // split bit: set on the context, or on the vmid for a global entry
+  // split bit, set on the context or, for a global entry, on the vmid
   typedef struct packed {
     logic vs_split;
     logic g_split;
