@@ -2,6 +2,8 @@
 
 module dkt_top
   import dkt_pkg::*;
+  import dkt_l2_pkg::l2_set_t;
+  import dkt_gtlb_pkg::gtlb_set_t;
 (
   input logic   clk_i,
   input logic   rst_ni,
@@ -41,107 +43,107 @@ module dkt_top
 );
 
   // context resolve
-  logic          [        NUM_CORES-1:0]                      resolve_valid;
-  logic          [        NUM_CORES-1:0]                      resolve_ready;
-  ctx_key_t      [        NUM_CORES-1:0]                      resolve_key;
-  logic          [        NUM_CORES-1:0]                      resolve_done;
-  ctx_bind_t                                                  resolve_bind;
-  ctx_state_t                                                 ctx_state;
+  logic          [    NUM_CORES-1:0]               resolve_valid;
+  logic          [    NUM_CORES-1:0]               resolve_ready;
+  ctx_key_t      [    NUM_CORES-1:0]               resolve_key;
+  logic          [    NUM_CORES-1:0]               resolve_done;
+  ctx_bind_t                                       resolve_bind;
+  ctx_state_t                                      ctx_state;
 
   // pinning references
-  ctx_ref_t      [     NUM_CUR_REFS-1:0]                      cur_ref;
-  ctx_ref_t      [        NUM_SLOTS-1:0]                      slot_ref;
-  ctx_ref_t      [    PENDING_DEPTH-1:0]                      pending_ref;
-  ctx_ref_t      [      NUM_WALKERS-1:0]                      walker_ref;
+  ctx_ref_t      [ NUM_CUR_REFS-1:0]               cur_ref;
+  ctx_ref_t      [    NUM_SLOTS-1:0]               slot_ref;
+  ctx_ref_t      [PENDING_DEPTH-1:0]               pending_ref;
+  ctx_ref_t      [  NUM_WALKERS-1:0]               walker_ref;
 
   // l2 lookups and misses
-  logic          [        NUM_CORES-1:0]                      l2_req_valid;
-  logic          [        NUM_CORES-1:0]                      l2_req_ready;
-  l2_req_t       [        NUM_CORES-1:0]                      l2_req;
-  logic          [        NUM_CORES-1:0]                      l2_resp_valid;
-  l2_resp_t      [        NUM_CORES-1:0]                      l2_resp;
-  logic          [       MISS_LANES-1:0]                      miss_valid;
-  logic          [       MISS_LANES-1:0]                      miss_ready;
-  miss_req_t     [       MISS_LANES-1:0]                      miss;
+  logic          [    NUM_CORES-1:0]               l2_req_valid;
+  logic          [    NUM_CORES-1:0]               l2_req_ready;
+  l2_req_t       [    NUM_CORES-1:0]               l2_req;
+  logic          [    NUM_CORES-1:0]               l2_resp_valid;
+  l2_resp_t      [    NUM_CORES-1:0]               l2_resp;
+  logic          [   MISS_LANES-1:0]               miss_valid;
+  logic          [   MISS_LANES-1:0]               miss_ready;
+  miss_req_t     [   MISS_LANES-1:0]               miss;
 
   // walks
-  logic                                                       start_valid;
-  logic                                                       start_ready;
-  walk_start_t                                                start;
-  logic          [      NUM_WALKERS-1:0]                      walker_free;
-  logic          [      NUM_WALKERS-1:0]                      walker_attach_ok;
-  logic                                                       done_valid;
-  logic                                                       done_ready;
-  walk_done_t                                                 done;
-  walk_bcast_t                                                walk_bcast;
-  logic          [        CTX_IDX_W-1:0]                      ctx_read_idx;
-  ctx_key_t                                                   ctx_read_key;
+  logic                                            start_valid;
+  logic                                            start_ready;
+  walk_start_t                                     start;
+  logic          [  NUM_WALKERS-1:0]               walker_free;
+  logic          [  NUM_WALKERS-1:0]               walker_attach_ok;
+  logic                                            done_valid;
+  logic                                            done_ready;
+  walk_done_t                                      done;
+  walk_bcast_t                                     walk_bcast;
+  logic          [    CTX_IDX_W-1:0]               ctx_read_idx;
+  ctx_key_t                                        ctx_read_key;
 
   // commits
-  logic                                                       l2_fill_valid;
-  logic                                                       l2_fill_ready;
-  l2_fill_t                                                   l2_fill;
-  logic                                                       l2_fill_note_valid;
-  l2_fill_note_t                                              l2_fill_note;
-  logic                                                       g_fill_note_valid;
-  g_fill_note_t                                               g_fill_note;
-  logic                                                       split_valid;
-  split_note_t                                                split;
+  logic                                            l2_fill_valid;
+  logic                                            l2_fill_ready;
+  l2_fill_t                                        l2_fill;
+  logic                                            l2_fill_note_valid;
+  l2_fill_note_t                                   l2_fill_note;
+  logic                                            g_fill_note_valid;
+  g_fill_note_t                                    g_fill_note;
+  logic                                            split_valid;
+  split_note_t                                     split;
 
   // walk caches
-  logic                                                       vswc_req_valid;
-  logic                                                       vswc_req_ready;
-  vswc_req_t                                                  vswc_req;
-  logic                                                       vswc_resp_valid;
-  vswc_resp_t                                                 vswc_resp;
-  logic                                                       vswc_fill_valid;
-  logic                                                       vswc_fill_ready;
-  vswc_fill_t                                                 vswc_fill;
-  logic                                                       gtlb_req_valid;
-  logic                                                       gtlb_req_ready;
-  gtlb_req_t                                                  gtlb_req;
-  logic                                                       gtlb_resp_valid;
-  gtlb_resp_t                                                 gtlb_resp;
-  logic                                                       gtlb_fill_valid;
-  logic                                                       gtlb_fill_ready;
-  gtlb_fill_t                                                 gtlb_fill;
-  logic                                                       gwc_fill_valid;
-  logic                                                       gwc_fill_ready;
-  gwc_fill_t                                                  gwc_fill;
+  logic                                            vswc_req_valid;
+  logic                                            vswc_req_ready;
+  vswc_req_t                                       vswc_req;
+  logic                                            vswc_resp_valid;
+  vswc_resp_t                                      vswc_resp;
+  logic                                            vswc_fill_valid;
+  logic                                            vswc_fill_ready;
+  vswc_fill_t                                      vswc_fill;
+  logic                                            gtlb_req_valid;
+  logic                                            gtlb_req_ready;
+  gtlb_req_t                                       gtlb_req;
+  logic                                            gtlb_resp_valid;
+  gtlb_resp_t                                      gtlb_resp;
+  logic                                            gtlb_fill_valid;
+  logic                                            gtlb_fill_ready;
+  gtlb_fill_t                                      gtlb_fill;
+  logic                                            gwc_fill_valid;
+  logic                                            gwc_fill_ready;
+  gwc_fill_t                                       gwc_fill;
 
   // fences
-  logic          [        NUM_CORES-1:0]                      fence_valid;
-  logic          [        NUM_CORES-1:0]                      fence_ready;
-  fence_req_t    [        NUM_CORES-1:0]                      fence;
-  logic          [        NUM_CORES-1:0]                      fence_done;
-  logic          [        NUM_CORES-1:0][       REQ_ID_W-1:0] fence_done_id;
-  logic                                                       cmd_valid;
-  fence_cmd_t                                                 cmd;
-  logic                                                       cmd_status_valid;
-  logic                                                       cmd_blocked;
-  ctx_kill_t     [      KILL_COPIES-1:0]                      kill;
-  va_probe_t     [      KILL_COPIES-1:0]                      va_probe;
-  gpa_probe_t                                                 gpa_probe;
-  logic                                                       l2_probe_ready;
-  logic                                                       l2_probe_done;
-  logic                                                       gtlb_probe_ready;
-  logic                                                       gtlb_probe_done;
-  logic                                                       drain_req;
-  logic          [        NUM_CORES-1:0]                      drain_done;
-  logic                                                       restart_hold;
-  logic                                                       walk_hold;
+  logic          [    NUM_CORES-1:0]               fence_valid;
+  logic          [    NUM_CORES-1:0]               fence_ready;
+  fence_req_t    [    NUM_CORES-1:0]               fence;
+  logic          [    NUM_CORES-1:0]               fence_done;
+  logic          [    NUM_CORES-1:0][REQ_ID_W-1:0] fence_done_id;
+  logic                                            cmd_valid;
+  fence_cmd_t                                      cmd;
+  logic                                            cmd_status_valid;
+  logic                                            cmd_blocked;
+  ctx_kill_t     [  KILL_COPIES-1:0]               kill;
+  va_probe_t     [  KILL_COPIES-1:0]               va_probe;
+  gpa_probe_t                                      gpa_probe;
+  logic                                            l2_probe_ready;
+  logic                                            l2_probe_done;
+  logic                                            gtlb_probe_ready;
+  logic                                            gtlb_probe_done;
+  logic                                            drain_req;
+  logic          [    NUM_CORES-1:0]               drain_done;
+  logic                                            restart_hold;
+  logic                                            walk_hold;
 
   // scrubber
-  logic                                                       ctx_urgent;
-  logic                                                       sweep_start;
-  logic                                                       sweep_done;
-  logic                                                       scrub_urgent;
-  logic          [         L2_BANKS-1:0]                      l2_scrub_valid;
-  logic          [         L2_BANKS-1:0]                      l2_scrub_ready;
-  logic          [         L2_BANKS-1:0][$clog2(L2_SETS)-1:0] l2_scrub_set;
-  logic                                                       gtlb_scrub_valid;
-  logic                                                       gtlb_scrub_ready;
-  logic          [$clog2(GTLB_SETS)-1:0]                      gtlb_scrub_set;
+  logic                                            ctx_urgent;
+  logic                                            sweep_start;
+  logic                                            sweep_done;
+  logic                                            scrub_urgent;
+  logic          [     L2_BANKS-1:0]               l2_scrub_valid;
+  logic          [     L2_BANKS-1:0]               l2_scrub_ready;
+  l2_set_t       [     L2_BANKS-1:0]               l2_scrub_set;
+  logic                                            gtlb_scrub_valid;
+  logic                                            gtlb_scrub_ready;
+  gtlb_set_t                                       gtlb_scrub_set;
 
   dkt_l1 u_l1 (
     .clk_i            (clk_i),
@@ -419,13 +421,16 @@ module dkt_top
   localparam int unsigned R_STALL_W = $clog2(R_STALL_LIMIT + 2);
   localparam int unsigned LINKS = 2 * (NUM_CHILDREN + 1);
 
+  // axi read encodings of one aligned 8-byte beat
+  localparam logic [7:0] AXI_LEN_SINGLE = 8'd0;
+  localparam logic [2:0] AXI_SIZE_8 = 3'd3;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam int unsigned AXI_OFFSET_W = $clog2(AXI_DATA_W / 8);
+
   // terms of the properties are declared at module level, because the simulator samples
   // nets declared inside generate blocks after the clock edge
   logic [NUM_CORES-1:0] req_wait;
   logic [NUM_CORES-1:0] resp_wait;
-  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] open_set;
-  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] open_clear;
-  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] resp_open_q;
   logic [NUM_CORES-1:0][DRAIN_OPEN_W-1:0] drain_open_q;
   logic [NUM_WALKERS-1:0] read_open_q;
   logic [NUM_WALKERS-1:0] read_set;
@@ -435,30 +440,34 @@ module dkt_top
 
   // core ports
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_check
-    assign req_wait[core] = core_req_valid_i[core] && !core_req_ready_o[core];
+    assign req_wait[core]  = core_req_valid_i[core] && !core_req_ready_o[core];
     assign resp_wait[core] = core_resp_valid_o[core] && !core_resp_ready_i[core];
-
-    assign open_set[core] = core_req_valid_i[core] && core_req_ready_o[core]
-                    ? NUM_REQ_IDS'(1) << core_req_i[core].id : '0;
-    assign open_clear[core] = core_resp_valid_o[core] && core_resp_ready_i[core]
-                      ? NUM_REQ_IDS'(1) << core_resp_o[core].id : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        resp_open_q[core]  <= '0;
         drain_open_q[core] <= '0;
       end else begin
-        resp_open_q[core] <= (resp_open_q[core] & ~open_clear[core]) | open_set[core];
         drain_open_q[core] <= drain_open_q[core] + DRAIN_OPEN_W'(drain_req)
                             - DRAIN_OPEN_W'(drain_done[core]);
       end
     end
 
+    dkt_id_tracker #(
+      .ID_W(REQ_ID_W)
+    ) u_ids (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (core_req_valid_i[core]),
+      .req_ready_i (core_req_ready_o[core]),
+      .req_id_i    (core_req_i[core].id),
+      .resp_valid_i(core_resp_valid_o[core]),
+      .resp_ready_i(core_resp_ready_i[core]),
+      .resp_id_i   (core_resp_o[core].id)
+    );
+
     `DKT_ASSUME(CoreReqHeld, req_wait[core] |=> core_req_valid_i[core] && $stable(core_req_i[core]))
-    `DKT_ASSUME(CoreReqIdFree, (open_set[core] & resp_open_q[core] & ~open_clear[core]) == '0)
     `DKT_ASSERT(CoreRespHeld,
                 resp_wait[core] |=> core_resp_valid_o[core] && $stable(core_resp_o[core]))
-    `DKT_ASSERT(CoreRespHasReq, core_resp_valid_o[core] |-> resp_open_q[core][core_resp_o[core].id])
     `DKT_ASSERT_KNOWN(CoreReadyKnown, core_req_ready_o[core])
     `DKT_ASSERT_KNOWN(CoreRespValidKnown, core_resp_valid_o[core])
     `DKT_ASSERT(CoreRespKnown, core_resp_valid_o[core] |-> !$isunknown(core_resp_o[core]))
@@ -467,8 +476,8 @@ module dkt_top
   end
 
   // axi reads, one per id
-  assign ar_single_beat = axi_ar_o.len == '0 && axi_ar_o.size == 3'd3 && axi_ar_o.burst == 2'b01
-                       && axi_ar_o.addr[2:0] == '0;
+  assign ar_single_beat = axi_ar_o.len == AXI_LEN_SINGLE && axi_ar_o.size == AXI_SIZE_8
+                       && axi_ar_o.burst == AXI_BURST_INCR && axi_ar_o.addr[AXI_OFFSET_W-1:0] == '0;
   assign read_set = axi_ar_valid_o && axi_ar_ready_i ? NUM_WALKERS'(1) << axi_ar_o.id : '0;
   assign read_clear = axi_r_valid_i && axi_r_ready_o ? NUM_WALKERS'(1) << axi_r_i.id : '0;
 

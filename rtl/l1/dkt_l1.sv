@@ -1,3 +1,5 @@
+`include "dkt_assert.svh"
+
 module dkt_l1
   import dkt_pkg::*;
 (
@@ -60,7 +62,7 @@ module dkt_l1
       .resolve_done_i   (resolve_done_i[core]),
       .resolve_bind_i   (resolve_bind_i),
       .ctx_state_i      (ctx_state_i),
-      .cur_ref_o        (cur_ref_o[2*core+:2]),
+      .cur_ref_o        (cur_ref_o[NUM_CUR*core+:NUM_CUR]),
       .slot_ref_o       (slot_ref_o[L1_SLOTS*core+:L1_SLOTS]),
       .l2_req_valid_o   (l2_req_valid_o[core]),
       .l2_req_ready_i   (l2_req_ready_i[core]),
@@ -81,5 +83,8 @@ module dkt_l1
       .drain_done_o     (drain_done_o[core])
     );
   end
+
+  // one bind bus serves every slice
+  `DKT_ASSERT_ONEHOT0(ResolveDoneOneHot, resolve_done_i)
 
 endmodule

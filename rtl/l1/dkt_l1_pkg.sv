@@ -2,7 +2,6 @@ package dkt_l1_pkg;
   import dkt_pkg::*;
 
   localparam int unsigned ENTRY_W = $clog2(L1_ENTRIES);
-  localparam int unsigned NUM_CUR = 2;
 
   // response sources in arbiter order
   localparam int unsigned RESP_SOURCES = L1_SLOTS + 2;
@@ -18,9 +17,9 @@ package dkt_l1_pkg;
   } leaf_span_e;
 
   // page number bits just above each span
-  localparam int unsigned REGION_W = 9;
-  localparam int unsigned REGION_1G_LSB = 18;
-  localparam int unsigned REGION_512G_LSB = 27;
+  localparam int unsigned REGION_W = PAGES_IN_512G_W - PAGES_IN_1G_W;
+  localparam int unsigned REGION_1G_LSB = PAGES_IN_1G_W;
+  localparam int unsigned REGION_512G_LSB = PAGES_IN_512G_W;
 
   // translate request as held in the slice pipeline
   typedef struct packed {
@@ -112,9 +111,9 @@ package dkt_l1_pkg;
   } req_decode_t;
 
   // functions take whole structs and read only some of their fields
-  // verilator lint_off UNUSEDSIGNAL
+  /* verilator lint_off UNUSEDSIGNAL */
 
-  function automatic logic mode_active(logic [3:0] mode);
+  function automatic logic mode_active(logic [MODE_W-1:0] mode);
     return mode == MODE_SV39 || mode == MODE_SV48;
   endfunction
 
@@ -132,9 +131,11 @@ package dkt_l1_pkg;
     decode.span = decode.vs_active && req.satp.mode == MODE_SV39 ? SPAN_1G : SPAN_512G;
 
     // address checks
-    canonical = req.satp.mode == MODE_SV39 ? (&rs1[XLEN-1:38] || !(|rs1[XLEN-1:38]))
-                                           : (&rs1[XLEN-1:47] || !(|rs1[XLEN-1:47]));
-    gpa_in_range = req.hgatp.mode == MODE_SV39 ? !(|rs1[XLEN-1:41]) : !(|rs1[XLEN-1:50]);
+    canonical = req.satp.mode == MODE_SV39
+              ? (&rs1[XLEN-1:SV39_VA_W-1] || !(|rs1[XLEN-1:SV39_VA_W-1]))
+              : (&rs1[XLEN-1:SV48_VA_W-1] || !(|rs1[XLEN-1:SV48_VA_W-1]));
+    gpa_in_range = req.hgatp.mode == MODE_SV39 ? !(|rs1[XLEN-1:SV39X4_GPA_W])
+                                              : !(|rs1[XLEN-1:GPA_W]);
 
     if (decode.identity) begin
       decode.fault = |rs1[XLEN-1:PA_W];
@@ -253,6 +254,6 @@ package dkt_l1_pkg;
     );
   endfunction
 
-  // verilator lint_on UNUSEDSIGNAL
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

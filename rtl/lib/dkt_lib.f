@@ -6,5 +6,6 @@ rtl/lib/dkt_rr_arb.sv
 rtl/lib/dkt_age_matrix.sv
 rtl/lib/dkt_bank_arb.sv
 rtl/lib/dkt_fifo.sv
+rtl/lib/dkt_id_tracker.sv
 rtl/lib/dkt_ram_sp_model.sv
 rtl/lib/dkt_ram_sp.sv
