@@ -35,6 +35,7 @@ module dkt_gtlb
 );
 
   localparam int unsigned SLOT_INDEX_W = $clog2(LOOKUP_SLOTS);
+  localparam int unsigned AGE_W = $clog2(SCRUB_WAIT_LIMIT + 2);
 
   logic alive_q;
 
@@ -100,6 +101,14 @@ module dkt_gtlb
   logic write_commit;
 
   // arbitration
+  logic [AGE_W-1:0] lookup_age_q;
+  logic lookup_aged;
+  logic lookup_wants_ram;
+  logic lookup_pending;
+  logic fill_grant;
+  logic probe_grant;
+  logic scrub_grant;
+  logic lookup_grant;
   gtlb_op_e op;
   gtlb_set_t set;
 
@@ -280,22 +289,55 @@ module dkt_gtlb
 
   assign write_commit = op == OP_FILL_WRITE && fill_write_ok;
 
-  // ram arbitration
-  dkt_gtlb_arb u_arb (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .alive_i       (alive_q),
-    .probe_read_i  (probe_read),
-    .fill_request_i(fill_request),
-    .fill_write_i  (fill_write),
-    .slot_lookup_i (slot_wants_ram),
-    .new_lookup_i  (req_wants_ram),
-    .new_request_i (req_take),
-    .scrub_valid_i (scrub_valid_i),
-    .scrub_ready_o (scrub_ready_o),
-    .scrub_urgent_i(scrub_urgent_i),
-    .op_o          (op)
+  // Only a waiting slot ages. A new request reads only in its handshake cycle, and it still
+  // counts as pending so that a scrub that is not urgent leaves that cycle to it.
+  assign lookup_aged = slot_wants_ram && lookup_age_q >= AGE_W'(AGE_LIMIT);
+  assign lookup_wants_ram = slot_wants_ram || req_wants_ram;
+  assign lookup_pending = slot_wants_ram || req_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_age_q <= '0;
+    end else if (!slot_wants_ram || lookup_grant) begin
+      lookup_age_q <= '0;
+    end else if (lookup_age_q != '1) begin
+      lookup_age_q <= lookup_age_q + 1'b1;
+    end
+  end
+
+  // ram cycle owner
+  dkt_bank_arb #(
+    .AGE_LIMIT(AGE_LIMIT)
+  ) u_arb (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .alive_i         (alive_q),
+    .probe_valid_i   (probe_read),
+    .fill_valid_i    (fill_request),
+    .scrub_valid_i   (scrub_valid_i),
+    .scrub_urgent_i  (scrub_urgent_i),
+    .lookup_valid_i  (lookup_wants_ram),
+    .lookup_aged_i   (lookup_aged),
+    .lookup_pending_i(lookup_pending),
+    .fill_grant_o    (fill_grant),
+    .probe_grant_o   (probe_grant),
+    .scrub_grant_o   (scrub_grant),
+    .lookup_grant_o  (lookup_grant),
+    .scrub_ready_o   (scrub_ready_o)
   );
+
+  always_comb begin
+    op = OP_IDLE;
+    if (fill_grant) begin
+      op = fill_write ? OP_FILL_WRITE : OP_FILL_READ;
+    end else if (scrub_grant) begin
+      op = OP_SCRUB;
+    end else if (lookup_grant) begin
+      op = OP_LOOKUP;
+    end else if (probe_grant) begin
+      op = OP_PROBE;
+    end
+  end
 
   always_comb begin
     unique case (op)
@@ -531,6 +573,11 @@ module dkt_gtlb
   `DKT_ASSERT(ReadyMeansFreeSlot, !req_ready_o || free_found)
   `DKT_ASSERT(LookupComparesItsRead, !(look_valid_q && look_read_q) || cmp_op_q == OP_LOOKUP)
   `DKT_ASSERT(HeldNotAnswered, !look_respond || !hold[look.vmid_idx])
+
+  // ram arbitration
+  `DKT_ASSERT(ScrubTakenWhenGranted, (scrub_valid_i && scrub_ready_o) == (op == OP_SCRUB))
+  `DKT_ASSERT(FillGrantedOnlyWhenAsked, !fill_grant || fill_request)
+  `DKT_ASSERT_KNOWN(RamRequestsKnown, {probe_read, fill_request, slot_wants_ram, req_wants_ram})
 
   // one live entry per set and key
   `DKT_ASSERT_ONEHOT0(OneHitPerSet, hit)

@@ -5,5 +5,4 @@ rtl/wc/dkt_vswc.sv
 rtl/wc/dkt_gwc.sv
 rtl/wc/dkt_gtlb_probe.sv
 rtl/wc/dkt_gtlb_fill.sv
-rtl/wc/dkt_gtlb_arb.sv
 rtl/wc/dkt_gtlb.sv
