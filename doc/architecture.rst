@@ -69,8 +69,10 @@ others). Assertion macros come from ``dkt_assert.svh``. Find-first,
 round-robin, oldest-first, any-match and all-done selections use the
 log-depth primitives of ``rtl/lib`` (dkt_prefix_or, dkt_find_first,
 dkt_rr_arb, dkt_age_matrix, dkt_any_match, dkt_all_done). The age-guarded
-arbitration of an L2 bank between probe, fill, lookup and scrub is
-dkt_bank_arb. RAMs sit behind dkt_ram_sp, which maps arrays over 4,096 bits
+arbitration of an L2 bank or the G-TLB RAM between probe, fill, lookup and
+scrub is dkt_bank_arb. dkt_id_tracker holds the request ids in flight at a
+core port for the response checks of each slice and of dkt_top, and only
+assertions read it. RAMs sit behind dkt_ram_sp, which maps arrays over 4,096 bits
 to the ASAP7 macros and keeps smaller ones in flops.
 
 Unit interfaces
