@@ -11,9 +11,10 @@ Synthesis
 submodule alone, and times the netlist at 2.6 ns and the slow corner before
 placement. Only data pins are timed, because the reset still fans out
 unbuffered. ``scripts/synth_report`` prints the figures from the flow's
-reports. The last run took 122 minutes of synthesis on a shared machine,
-with a peak of 3.4 GB. Its RTL is the commit before the kill copies of
-dkt_ctx, the split of dkt_gtlb and dkt_walk, and the review changes.
+reports. The last run, on commit 081d8bd, took 137 minutes of synthesis on a
+machine shared with two layout runs and six test builds, with a peak of
+3.4 GB. Its RTL has the kill copies of dkt_ctx and predates the release read
+of the RTL.
 
 Worst slack is given by the unit of the endpoint, among the 20,000 worst
 endpoints of the block.
@@ -27,64 +28,69 @@ endpoints of the block.
      - Macros
      - Worst setup slack
    * - dkt_l1
-     - 685,151
-     - 87,947
+     - 677,225
+     - 87,342.0
      - 0
-     - +154.8 ps
+     - +520.5 ps
    * - dkt_l2
-     - 459,331
-     - 73,793
+     - 459,724
+     - 73,784.3
      - 64
-     - above +206.7 ps
+     - above +631.3 ps
    * - dkt_ctx
-     - 233,773
-     - 29,162
+     - 239,509
+     - 29,832.8
      - 0
-     - above +206.7 ps
+     - above +631.3 ps
    * - dkt_walk
-     - 139,069
-     - 18,712
+     - 140,418
+     - 19,019.6
      - 0
-     - above +206.7 ps
+     - above +631.3 ps
    * - dkt_vswc
-     - 115,848
-     - 13,582
+     - 116,010
+     - 13,634.1
      - 0
-     - above +206.7 ps
+     - above +631.3 ps
    * - dkt_gtlb
-     - 61,671
-     - 10,239
+     - 61,135
+     - 10,241.7
      - 8
-     - above +206.7 ps
+     - above +631.3 ps
    * - dkt_sdn
-     - 31,519
-     - 4,235
+     - 31,986
+     - 4,258.1
      - 0
-     - above +206.7 ps
+     - +563.7 ps
    * - dkt_wsched
-     - 31,317
-     - 3,866
+     - 30,768
+     - 3,828.9
      - 0
-     - above +206.7 ps
+     - above +631.3 ps
    * - dkt_sdn_relookup
-     - 1,809
-     - 262
+     - 1,810
+     - 259.6
      - 0
-     - above +206.7 ps
+     - above +631.3 ps
    * - dkt_scrub
      - 315
-     - 41
+     - 41.1
      - 0
-     - above +206.7 ps
+     - above +631.3 ps
 
-The worst path of that run starts at the walk commit unit, crosses the L2
-fill accept and the fill note into the floor check of dkt_ctx, whose kill
-valid was then one gate with 82 loads (202 ps), and ends at the used bits of
-the L1 arrays. The run before it, on the RTL before the walk caches moved
-their late kill and probe to the response register, had +11.5 ps on a path
-through the same kill into the compare of dkt_vswc.
+The worst endpoints of that run are the ready outputs of the core request
+ports (+314.6 ps to +423.4 ps). Their path is a port-to-port path from the
+tree straps through the fence hold of dkt_sdn and the request skid of a slice,
+675 ps between the 780 ps delays of the two ports. The straps are static, so
+this path is timed only because the SDC gives every port the same delay. The
+worst flop endpoints are the miss slot registers of a slice (+520.5 ps).
 
-Since that run the floor check of dkt_ctx reads the used bits as registered,
+The run before it, on the RTL before the kill copies, had +154.8 ps on a
+path from the walk commit unit through the L2 fill accept and the fill note
+into the floor check of dkt_ctx, whose kill valid was then one gate with 82
+loads (202 ps), ending at the used bits of the L1 arrays.
+
+Since the run before, the floor check of dkt_ctx reads the used bits as registered,
 so no fill note reaches the kill. A fill accepted in the cycle of a kill that
 names its context is dropped at the L2 fill register or the G-TLB port, and
 the note still sets the used bit for the next fence. A split note of the same

@@ -178,16 +178,22 @@ Measured by `make coverage` (122 runs of the unit testbenches, every
 | Cover properties and test plan cover points | every one hit | every one hit |
 
 Measured by `make synth` at full size, 2.6 ns and the slow corner, before
-placement, printed by `scripts/synth_report`. The run predates the kill
-copies of dkt_ctx and the review changes, and the figures by unit and the
-unit runs of the changed units are in `doc/results.rst`.
+placement, printed by `scripts/synth_report`, on commit 081d8bd. That
+commit has the kill copies of dkt_ctx and predates the release read of the
+RTL (renames, module splits and assertion guards), which was not
+synthesized again. `random` seed 1 gives the same cycle and read counts on
+both. The figures by unit are in `doc/results.rst`.
 
 | Figure | Measured |
 |---|---|
-| Cells of dkt_top, macros included | 1,759,803 |
-| Area of dkt_top, macros included | 241,839 um2 |
+| Cells of dkt_top, macros included | 1,758,900 |
+| Area of dkt_top, macros included | 242,242.1 um2 |
 | RAM macros (fakeram7_128x64) | 72 (64 in the L2 banks, 8 in the G-TLB) |
-| Worst setup slack | +154.8 ps (no failing endpoint) |
+| Worst setup slack | +314.6 ps (no failing endpoint), a port-to-port path from `strap_i` to `core_req_ready_o` |
+| Worst setup slack at a flop | +520.5 ps, in dkt_l1 |
+
+`make model` on the same commit found no error in its four models, the
+largest with 1,885,342 states, in 3 minutes 16 seconds.
 
 Measured by `make gate` at the reduced sizes, run whole on the RTL before
 the kill copies of dkt_ctx and the review changes.
@@ -233,7 +239,6 @@ fails on any error that its pattern does not match.
 | Issue | Reason |
 |---|---|
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
-| Whole-block timing of the landed RTL | The last `make synth` predates the kill copies of dkt_ctx, which were timed in a unit run of dkt_ctx only (`doc/results.rst`). The load of each kill copy in the whole-block netlist has not been measured. |
 | Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The layout of `make pnr` covers the reduced sizes only, unit by unit. |
 | Layout of the whole block | The reduced block is laid out unit by unit, so the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Not every unit passes layout yet, and some have not been laid out (see Measured results). |
 | Gate-level smoke | `make gate` builds `dv/tb` on the netlist of the reduced sizes in blocks of at most 60,000 cells (`dv/gate/split_netlist`), and the smoke fails on it. Verilator 5.052 turns the sequential UDP tables of the PDK's flop models (DFFHQx4, DFFASRHQNx1) into blocking assignments, so a flop can take the value that its driving flop takes on the same edge. The first PTE read of the second request goes out one cycle late to a wrong address, and the testbench stops at its 20,000-cycle hang check. Icarus on the same netlist and the RTL both issue that read to 0x1000000240 in cycle 27, and a three-flop chain of DFFHQx4 shows the same race in Verilator alone. With only those two cells replaced by models that update with nonblocking assignments, the same build passed the smoke with the figures of the RTL. Those models are not the PDK's, so they are not part of `make gate`. |
