@@ -5,6 +5,7 @@ TEST_TIMEOUT ?= 600
 BUILD_TIMEOUT ?= 3600
 JOBS ?= $(shell nproc)
 PNR_UNITS ?=
+PNR_STREAMS ?= 3
 VERIBLE_FLAGS = --port_declarations_indentation=indent --named_port_indentation=indent \
   --named_parameter_indentation=indent --formal_parameters_indentation=indent
 SV_SOURCES = $(shell find rtl dv syn -name '*.sv' -o -name '*.svh' 2>/dev/null)
@@ -26,9 +27,10 @@ help:
 	@echo "make mutants       the enabled rows of dv/mutants/table.tsv, each on a copy of the repository"
 	@echo "make synth         OpenROAD flow synthesis of dkt_top on asap7 (FLOW_HOME), slow-corner timing"
 	@echo "                   of the netlist, then cells, area, macros and worst paths by unit"
-	@echo "make pnr           OpenROAD flow layout of every unit at the reduced sizes (DKT_SMALL), one unit"
-	@echo "                   at a time (PNR_UNITS selects), then cells, area, slack of both corners, DRC"
-	@echo "                   and unrouted nets of each"
+	@echo "make pnr           OpenROAD flow layout of every unit at the reduced sizes (DKT_SMALL), largest"
+	@echo "                   first, PNR_STREAMS=$(PNR_STREAMS) units at once with JOBS/PNR_STREAMS cores each"
+	@echo "                   (PNR_UNITS selects), then cells, area, slack of both corners, DRC, unrouted"
+	@echo "                   nets and wall time of each, and the wall time of the run"
 	@echo "make gate          dv/tb smoke at the reduced sizes on the RTL and on the synthesized netlist"
 	@echo "                   with the ASAP7 cell models, and the Icarus reset check from X"
 	@echo "make format        verible-verilog-format in place, format-check only reports"
@@ -75,7 +77,7 @@ synth:
 	scripts/synth $(BUILD_DIR) $(JOBS)
 
 pnr:
-	PNR_UNITS="$(PNR_UNITS)" scripts/pnr $(BUILD_DIR) $(JOBS)
+	PNR_UNITS="$(PNR_UNITS)" scripts/pnr $(BUILD_DIR) $(JOBS) $(PNR_STREAMS)
 
 gate:
 	scripts/gate $(BUILD_DIR) $(JOBS)

@@ -77,11 +77,23 @@ own folder below ``BUILD_DIR``, and fail at once when ``FLOW_HOME`` is unset.
 ``make synth`` synthesizes dkt_top at full size and times the netlist with
 ``syn/sta.tcl``, and ``scripts/synth_report`` prints the figures by unit.
 ``make pnr`` lays out the units that ``PNR_UNITS`` names, all of them by
-default, one at a time at the reduced sizes (``DKT_UNIT`` names the module),
-times each routed unit at both corners with ``syn/pnr_sta.tcl``, and runs
+default, at the reduced sizes (``DKT_UNIT`` names the module), times each
+routed unit at both corners with ``syn/pnr_sta.tcl``, and runs
 ``scripts/pnr_report`` on it. ``make gate`` synthesizes the reduced sizes,
 runs the ``dv/tb`` smoke on the RTL and on the netlist, which
 ``dv/gate/split_netlist`` cuts into blocks that Verilator builds as libraries,
 and runs the reset check of ``dv/gate/tb_gate_reset.sv`` in Icarus Verilog.
 ``make model`` generates each model of ``dv/rumur`` with rumur, compiles it
 with ``gcc -O2 -mcx16`` and runs it. None of the four is part of CI.
+
+The detailed router of one unit keeps little more than one core busy, so
+``make pnr`` runs ``PNR_STREAMS`` units at once (3 by default), each with
+``NUM_CORES`` set to ``JOBS`` divided by the number of streams and at least 1.
+The streams take units from one queue, largest first. dkt_ctx, which needs
+about 15 GB, leads the queue, so that it never starts last and the smaller
+units share the other streams while it runs. ``PNR_UNITS`` gives the queue in
+its own order. Each unit keeps its own folder and ``flow.log``, and its report
+is printed whole when the unit ends. A unit fails the run when its flow fails
+or when its report fails or is missing. The summary gives one line for each
+unit in the order of the queue, with the wall time of its flow and report, and
+ends with the wall time of the run.

@@ -243,12 +243,14 @@ The shootdown tree, the walk pipeline, the L2 banks and the G-TLB do not
 shrink with the reduced sizes, so the reduced block still synthesizes to about
 317,000 cells, well past the 40,000 or so that route on one machine of 24 GB.
 ``make pnr`` therefore lays the reduced design out unit by unit, and takes
-dkt_l1 and dkt_l2 by their submodules. The units, in the order of the run, are
-``dkt_l2_bank``, ``dkt_l2_front``, ``dkt_walk``, ``dkt_sdn``, ``dkt_gtlb``,
-``dkt_l1_slice``, ``dkt_l2_collect``, ``dkt_l2_huge``, ``dkt_l2_probe``,
-``dkt_wsched``, ``dkt_vswc``, ``dkt_scrub``, ``dkt_sdn_relookup`` and
-``dkt_ctx``. dkt_ctx is the largest of them, at about 49,000 cells with its 32
-context entries, and runs last. The 2,034 cells of dkt_l2 outside its
+dkt_l1 and dkt_l2 by their submodules. The units, in the order of the queue,
+are ``dkt_ctx``, ``dkt_walk``, ``dkt_sdn``, ``dkt_gtlb``, ``dkt_l1_slice``,
+``dkt_l2_bank``, ``dkt_l2_collect``, ``dkt_l2_huge``, ``dkt_l2_front``,
+``dkt_vswc``, ``dkt_l2_probe``, ``dkt_wsched``, ``dkt_scrub`` and
+``dkt_sdn_relookup``. Three of them are laid out at once by default
+(``PNR_STREAMS``). dkt_ctx is the largest, at about 49,000 cells with its 32
+context entries, and starts first, so that the smaller units share the other
+streams while it runs. The 2,034 cells of dkt_l2 outside its
 submodules are timed only by ``make synth``, and dkt_l1 and dkt_top hold no
 cells of their own.
 
@@ -264,7 +266,8 @@ A unit passes when every net is routed, the detailed router leaves no DRC
 violation, and the worst setup and hold slack are not negative at the slow
 (WC) and the fast (BC) corner, on parasitics extracted from the routed
 layout. ``scripts/pnr_report`` prints these figures for one unit and fails on
-a missing report or an unparsed line.
+a missing report or an unparsed line, and ``make pnr`` adds the wall time of
+each unit and of the whole run.
 
 CI times
 --------
