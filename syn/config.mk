@@ -1,5 +1,5 @@
 export PLATFORM = asap7
-# DKT_UNIT names the module laid out by make pnr, one unit at a time
+# DKT_UNIT names the module that make pnr lays out
 DKT_UNIT ?= dkt_top
 export DESIGN_NAME = $(DKT_UNIT)
 export DESIGN_NICKNAME = $(DKT_UNIT)

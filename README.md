@@ -259,7 +259,7 @@ Each fails on a missing tool, report or report section.
 |---|---|
 | `make model` | rumur (installed from apt when the script runs as root) and gcc. Each model is stopped after five minutes, and every one finished within three (`doc/fence_models.rst`). |
 | `make synth` | `FLOW_HOME` set to the flow directory of OpenROAD-flow-scripts. The last full-size run took about two hours and 3.4 GB (`doc/results.rst`). |
-| `make pnr` | `FLOW_HOME`. The units are laid out one at a time, because about 40,000 cells is what routes on a machine of 24 GB, and `scripts/pnr_report` prints each unit's figures and fails on a missing report or an unparsed line. The time of a whole run has not been recorded. |
+| `make pnr` | `FLOW_HOME`. The block is laid out unit by unit, because about 40,000 cells is what routes on a machine of 24 GB, with `PNR_STREAMS` units (3 by default) at once. `scripts/pnr_report` prints each unit's figures and fails on a missing report or an unparsed line. Each unit's time and the run's are printed, and a whole run has not yet been made. |
 | `make gate` | `FLOW_HOME` for the synthesis of the reduced sizes and the ASAP7 cell models, Icarus Verilog for the reset check from X, and `/usr/bin/time` (Debian package time). Each smoke run is stopped after an hour, and the time and memory of the netlist build are given under Measured results. |
 
 A release also has every feature built and no known data corruption or
