@@ -258,7 +258,7 @@ static void retry_applied(int id, long long cycle) {
   }
   for (int k = 0; k < kept; k++) {
     dkt_model_fence_effect(parked[id][k], cycle);
-    statuses[parked[id][k]] = STATUS_APPLIED;
+    if (dkt_model_fence_effect_cycle(parked[id][k]) >= 0) statuses[parked[id][k]] = STATUS_APPLIED;
   }
   parked_count[id] = 0;
 }
@@ -361,8 +361,11 @@ static void check(int id, const entry_t *e, int64_t started, int64_t written, lo
     if (handshake >= written) break;
     if (owner != id && !req.broadcast) continue;
     int64_t low = handshake + 2;
+    // an applied fence with no effect cycle in the model is an address fence, which is never
+    // reported applied after a park
     int64_t effect = dkt_model_fence_effect_cycle(f);
-    int64_t high = owner == id && f < status_capacity && statuses[f] == STATUS_APPLIED && effect >= 0 ? effect : answer;
+    bool applied = owner == id && f < status_capacity && statuses[f] == STATUS_APPLIED;
+    int64_t high = !applied ? answer : effect >= 0 ? effect : low;
     if (started > low || high < 0 || high >= written || !covers(&req, e)) continue;
 
     char text[768];
