@@ -211,8 +211,10 @@ Measured by `make pnr` at the reduced sizes, unit by unit, printed by
 `scripts/pnr_report`, with slack at the slow (WC) and fast (BC) corner on
 extracted parasitics. Every unit listed has every net routed and no router
 DRC violation. The hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk`
-for the run, and the RTL of every run is the RTL before the kill copies of
-dkt_ctx and the review changes. `doc/results.rst` gives the method.
+for the run. dkt_l1_slice and dkt_walk were laid out on commit 081d8bd with
+the standing margins, and the other units on the RTL before the kill copies
+of dkt_ctx. None of the runs has the release read of the RTL.
+`doc/results.rst` gives the method.
 
 | Unit | Cells | Setup WC, BC | Hold WC, BC | Hold margin | Result |
 |---|---|---|---|---|---|
@@ -224,11 +226,16 @@ dkt_ctx and the review changes. `doc/results.rst` gives the method.
 | dkt_l2_front | 7,495 | +254.9, +590.4 ps | +17.6, +0.6 ps | none | pass |
 | dkt_l2_huge | 9,075 | +918.7, +1,361.3 ps | +26.0, +9.5 ps | 10 ps | pass |
 | dkt_l2_collect | 12,369 | +153.8, +541.9 ps | +19.9, -0.2 ps (1 endpoint) | 10 ps at CTS, none after global routing | fails on hold |
-| dkt_walk | 26,889 | +832.1, +915.9 ps | +40.3, -5.2 ps (42 endpoints) | none | fails on hold |
+| dkt_l1_slice | 20,957 | +372.7, +780.7 ps | +30.9, +0.2 ps | 2 ps | pass |
+| dkt_walk | 29,680 | +810.4, +906.6 ps | +63.6, +7.0 ps | 10 ps | pass |
 
-dkt_l1_slice, dkt_gtlb, dkt_l2_bank, dkt_sdn and dkt_ctx have not been laid
-out. The standing configuration aims hold repair 2 ps above zero, and 10 ps
-for dkt_walk. A margin of 20 ps stopped dkt_sdn_relookup, and 10 ps stopped
+An earlier run of dkt_walk with no hold margin missed hold at the fast
+corner by 5.2 ps on 42 endpoints. dkt_gtlb, dkt_l2_bank, dkt_sdn and dkt_ctx
+have not been laid out: the detailed routing of dkt_gtlb was killed when the
+machine ran out of memory (8.8 GB in that process, beside two other layout
+runs and a CI run), and the second run of dkt_l2_collect was stopped before
+it ended. The standing configuration aims hold repair 2 ps above zero, and
+10 ps for dkt_walk. A margin of 20 ps stopped dkt_sdn_relookup, and 10 ps stopped
 dkt_l2_probe, at the resizer's hold buffer limit in clock tree synthesis.
 
 ## Known issues
