@@ -1665,30 +1665,30 @@ on a clean clone, 122 runs, all passing. The target reported them as met.
      - Branches
      - Share
    * - ctx
-     - 165 of 165
+     - 172 of 172
      - 100.0%
-     - 96 of 96
+     - 100 of 100
      - 100.0%
    * - dkt_top
      - 17 of 17
      - 100.0%
-     - 15 of 16
-     - 93.8%
+     - 11 of 12
+     - 91.7%
    * - l1
-     - 111 of 111
+     - 110 of 110
      - 100.0%
-     - 148 of 148
+     - 140 of 140
      - 100.0%
    * - l2
-     - 281 of 281
+     - 264 of 264
      - 100.0%
-     - 119 of 122
-     - 97.5%
+     - 115 of 116
+     - 99.1%
    * - lib
-     - 42 of 42
+     - 65 of 65
      - 100.0%
-     - 30 of 30
-     - 100.0%
+     - 42 of 44
+     - 95.5%
    * - pte
      - 13 of 13
      - 100.0%
@@ -1700,30 +1700,30 @@ on a clean clone, 122 runs, all passing. The target reported them as met.
      - 14 of 14
      - 100.0%
    * - sdn
-     - 157 of 157
+     - 108 of 108
      - 100.0%
-     - 116 of 116
+     - 106 of 106
      - 100.0%
    * - walk
-     - 286 of 286
+     - 287 of 287
      - 100.0%
-     - 91 of 92
+     - 93 of 94
      - 98.9%
    * - wc
-     - 182 of 182
+     - 174 of 174
      - 100.0%
-     - 119 of 122
-     - 97.5%
+     - 113 of 114
+     - 99.1%
    * - wsched
      - 66 of 66
      - 100.0%
      - 52 of 52
      - 100.0%
    * - total
-     - 1335 of 1335
+     - 1291 of 1291
      - 100.0%
-     - 806 of 814
-     - 99.0%
+     - 792 of 798
+     - 99.2%
 
 All four cover properties of dkt_wsched are reached, and every cover point
 of this plan is hit.

@@ -173,8 +173,8 @@ Measured by `make coverage` (122 runs of the unit testbenches, every
 
 | Figure | Target | Measured |
 |---|---|---|
-| Line coverage of `rtl/` | at least 90% | 100.0% (1,335 of 1,335) |
-| Branch coverage of `rtl/` | at least 90% | 99.0% (806 of 814) |
+| Line coverage of `rtl/` | at least 90% | 100.0% (1,291 of 1,291) |
+| Branch coverage of `rtl/` | at least 90% | 99.2% (792 of 798) |
 | Cover properties and test plan cover points | every one hit | every one hit |
 
 Measured by `make synth` at full size, 2.6 ns and the slow corner, before
