@@ -233,8 +233,8 @@ An earlier run of dkt_walk with no hold margin missed hold at the fast
 corner by 5.2 ps on 42 endpoints. dkt_gtlb, dkt_l2_bank, dkt_sdn and dkt_ctx
 have not been laid out: the detailed routing of dkt_gtlb was killed when the
 machine ran out of memory (8.8 GB in that process, beside two other layout
-runs and a CI run), and the second run of dkt_l2_collect was stopped before
-it ended. The standing configuration aims hold repair 2 ps above zero, and
+runs and a CI run), and the second run of dkt_l2_collect and the first of
+dkt_l2_bank were stopped in detailed routing before they ended. The standing configuration aims hold repair 2 ps above zero, and
 10 ps for dkt_walk. A margin of 20 ps stopped dkt_sdn_relookup, and 10 ps stopped
 dkt_l2_probe, at the resizer's hold buffer limit in clock tree synthesis.
 
