@@ -519,17 +519,37 @@ static void test_versions_and_fences(void) {
   CHECK(dkt_model_fence(&fence) == 0);
 }
 
-static void test_fence_binding(void) {
-  dkt_model_init(91, 0, 0);
-  int vs = make_vm(MODE_SV39, MODE_SV39, 21, 6, SIZE_4K);
-  uint64_t va = dkt_model_map_random(vs, SIZE_4K, LEAF_RWXAD);
-  dkt_model_cover(vs, va, SIZE_4K, G_LEAF);
+// a store to one sv39 page, answered once, after which the write bit of its vs leaf is cleared
+typedef struct {
+  dkt_request req;
+  dkt_response old;
+  int vs;
+  uint64_t va;
+  uint64_t addr;
+} store_change_t;
+
+static store_change_t store_change(uint64_t seed, uint32_t vmid, uint32_t asid) {
+  store_change_t change;
+  dkt_model_init(seed, 0, 0);
+  change.vs = make_vm(MODE_SV39, MODE_SV39, vmid, asid, SIZE_4K);
+  change.va = dkt_model_map_random(change.vs, SIZE_4K, LEAF_RWXAD);
+  dkt_model_cover(change.vs, change.va, SIZE_4K, G_LEAF);
   dkt_model_seal();
-  dkt_request req = space_request(vs, va, ACC_STORE);
-  dkt_response old = run(&req), expected;
+  change.req = space_request(change.vs, change.va, ACC_STORE);
+  change.old = run(&change.req);
+  change.addr = dkt_model_pte_addr(change.vs, change.va, 0);
+  dkt_model_poke(change.addr, dkt_model_peek(change.addr) & ~PTE_W);
+  return change;
+}
+
+static void test_fence_binding(void) {
+  store_change_t change = store_change(91, 21, 6);
+  int vs = change.vs;
+  dkt_request req = change.req;
+  dkt_response old = change.old, expected;
   uint32_t version;
-  uint64_t addr = dkt_model_pte_addr(vs, va, 0);
-  dkt_model_poke(addr, dkt_model_peek(addr) & ~PTE_W);
+  uint64_t va = change.va;
+  uint64_t addr = change.addr;
   CHECK(dkt_model_uncovered() == 1);
 
   // an unfenced change leaves the old answer free
@@ -580,16 +600,11 @@ static void test_fence_binding(void) {
 
 // a parked context fence binds from its retry plus two, and from its answer while the retry is unknown
 static void test_parked_binding(void) {
-  dkt_model_init(93, 0, 0);
-  int vs = make_vm(MODE_SV39, MODE_SV39, 23, 8, SIZE_4K);
-  uint64_t va = dkt_model_map_random(vs, SIZE_4K, LEAF_RWXAD);
-  dkt_model_cover(vs, va, SIZE_4K, G_LEAF);
-  dkt_model_seal();
-  dkt_request req = space_request(vs, va, ACC_STORE);
-  dkt_response old = run(&req), expected;
+  store_change_t change = store_change(93, 23, 8);
+  dkt_request req = change.req;
+  dkt_response old = change.old, expected;
   uint32_t version;
-  uint64_t addr = dkt_model_pte_addr(vs, va, 0);
-  dkt_model_poke(addr, dkt_model_peek(addr) & ~PTE_W);
+  uint64_t va = change.va;
 
   dkt_request fence = req;
   fence.op = OP_HFENCE_VVMA;
