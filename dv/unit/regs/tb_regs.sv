@@ -86,31 +86,67 @@ module tb_regs;
     end
   endtask
 
+  // Every member of the port enums is expected, so that a member added to dkt_pkg must also
+  // reach the header.
+  task automatic enum_values();
+    req_op_e op;
+    access_e access;
+    resp_status_e status;
+    page_size_e size;
+    sdn_msg_e msg;
+    string name;
+
+    op = op.first();
+    forever begin
+      expected[op.name()] = int'(op);
+      if (op == op.last()) break;
+      op = op.next();
+    end
+
+    access = access.first();
+    forever begin
+      expected[access.name()] = int'(access);
+      if (access == access.last()) break;
+      access = access.next();
+    end
+
+    status = status.first();
+    forever begin
+      expected[status.name()] = int'(status);
+      if (status == status.last()) break;
+      status = status.next();
+    end
+
+    // a combined page is at most 1 GiB, so SIZE_512G never reaches the response
+    size = size.first();
+    forever begin
+      if (size != SIZE_512G) expected[size.name()] = int'(size);
+      if (size == size.last()) break;
+      size = size.next();
+    end
+
+    // the header drops the SDN_ prefix of the message names
+    msg = msg.first();
+    forever begin
+      name = msg.name();
+      name = name.substr(4, name.len() - 1);
+      expected[name] = int'(msg);
+      if (msg == msg.last()) break;
+      msg = msg.next();
+    end
+  endtask
+
   task automatic package_values();
     sdn_flit_t flit;
     perm_t perm;
     strap_t strap;
 
-    expected["OP_TRANSLATE"] = int'(OP_TRANSLATE);
-    expected["OP_SFENCE_VMA"] = int'(OP_SFENCE_VMA);
-    expected["OP_HFENCE_VVMA"] = int'(OP_HFENCE_VVMA);
-    expected["OP_HFENCE_GVMA"] = int'(OP_HFENCE_GVMA);
-    expected["ACC_LOAD"] = int'(ACC_LOAD);
-    expected["ACC_STORE"] = int'(ACC_STORE);
-    expected["ACC_EXEC"] = int'(ACC_EXEC);
+    enum_values();
     expected["MODE_BARE"] = int'(MODE_BARE);
     expected["MODE_SV39"] = int'(MODE_SV39);
     expected["MODE_SV48"] = int'(MODE_SV48);
     expected["MODE_SV39X4"] = int'(MODE_SV39);
     expected["MODE_SV48X4"] = int'(MODE_SV48);
-    expected["RESP_OK"] = int'(RESP_OK);
-    expected["RESP_PAGE_FAULT"] = int'(RESP_PAGE_FAULT);
-    expected["RESP_GUEST_PAGE_FAULT"] = int'(RESP_GUEST_PAGE_FAULT);
-    expected["RESP_ACCESS_FAULT"] = int'(RESP_ACCESS_FAULT);
-    expected["SIZE_4K"] = int'(SIZE_4K);
-    expected["SIZE_64K"] = int'(SIZE_64K);
-    expected["SIZE_2M"] = int'(SIZE_2M);
-    expected["SIZE_1G"] = int'(SIZE_1G);
     expected["EXC_INST_ACCESS"] = int'(EXC_INST_ACCESS);
     expected["EXC_LOAD_ACCESS"] = int'(EXC_LOAD_ACCESS);
     expected["EXC_STORE_ACCESS"] = int'(EXC_STORE_ACCESS);
@@ -169,12 +205,6 @@ module tb_regs;
     flit = '0;
     flit.hold = 1'b1;
     expected["FLIT_HOLD_BIT"] = flit_lsb(flit);
-
-    expected["MSG_REQUEST"] = int'(SDN_MSG_REQUEST);
-    expected["MSG_APPLY"] = int'(SDN_MSG_APPLY);
-    expected["MSG_ACK"] = int'(SDN_MSG_ACK);
-    expected["MSG_DONE"] = int'(SDN_MSG_DONE);
-    expected["MSG_HOLD"] = int'(SDN_MSG_HOLD);
 
     // credit classes and strap fields
     expected["CREDIT_REQUEST_BIT"] = int'(SDN_CLASS_REQUEST);
