@@ -203,7 +203,8 @@ Core request
 
 The satp modes accepted are bare, Sv39 and Sv48. The hgatp modes accepted are
 bare, Sv39x4 and Sv48x4. Other mode values, and an ``access`` of 3, must not
-be presented with a translation. The hgatp root PPN must be 16 KiB aligned.
+be presented with a translation. The hgatp root PPN must be 16 KiB aligned,
+and hgatp bits 59:58 must be zero in every request.
 
 Core response
 -------------
@@ -253,8 +254,8 @@ Encodings
 ---------
 
 The header ``include/dkt_regs.h`` gives every value below, the response
-permission bits, the flit field positions, the credit bits and the strap
-positions as ``DKT_`` macros.
+permission bits, the flit field positions, the message values, the credit
+bits, SDN_CREDITS and the strap positions as ``DKT_`` macros.
 ``dv/unit/regs`` checks each of them against ``dkt_pkg`` in both directions,
 and fails on any macro of the header that it does not check.
 
@@ -337,7 +338,9 @@ eviction as well. Neither has a latency of its own beyond the response bound.
 
 A cold walk in any other mode makes exactly the reads of a two-stage walk
 with no walk cache, in which the G-stage walk is repeated for every
-guest-physical address. The reference model counts them.
+guest-physical address. The reference model counts them. Outside these
+figures and the rules on faults, fences and reset, the number of reads that
+a request causes is free.
 
 Response bound
    A request is answered exactly once. While every core accepts responses and
@@ -403,6 +406,9 @@ faults, which are the same for every access:
   for Sv48x4).
 * An AXI read of a page-table entry answered SLVERR or DECERR.
 
+A walk that meets a structural fault fills nothing, walk caches included, so
+the next request for the page walks again.
+
 Faults are reported in walk order:
 
 #. A fault while the VS stage is walked: a structural fault of a VS entry
@@ -440,6 +446,8 @@ depends on its form.
 
 A fence uses ``op``, ``id``, ``rs1``, ``rs2``, ``rs1_x0``, ``rs2_x0`` and
 ``broadcast``, and the fields named below. Every other field is ignored.
+The value of ``rs1`` is ignored while ``rs1_x0`` is set, and that of ``rs2``
+while ``rs2_x0`` is set.
 hfence.vvma takes the current VMID from ``hgatp[57:44]``, whatever its
 ``virt`` bit. sfence.vma reads ``virt``, and with ``virt`` set takes the
 current VMID in the same way. hfence.gvma names its VMID in ``rs2[13:0]`` and
@@ -514,10 +522,15 @@ Take effect
    effect for every translation handshaken after its response has been
    accepted. An apply of a broadcast fence from another instance takes effect
    in the same way, two cycles after the fence unit takes it from its link
-   buffer. A fence that would advance an epoch onto its floor is parked and
+   buffer. That cycle is not shown at the ports. A translation handshaken
+   after the instance has sent its ack for the apply (the root, its first
+   done for it) sees the fence, and one handshaken earlier may see either.
+   A fence that would advance an epoch onto its floor is parked and
    retried 16 cycles later, and again until the scrubber has swept. It takes
    effect two cycles after the retry that is taken, and fences on other
-   contexts go on meanwhile.
+   contexts go on meanwhile. A park is not shown at the ports either, so a
+   checker that cannot rule one out must accept either answer for a
+   translation handshaken before the fence's response is accepted.
 
 Fences that reach a translation in flight
    A fence reaches a translation that is outstanding when the fence takes
@@ -672,7 +685,8 @@ order.
    * - A translation and a context fence of its context
      - As Take effect states. A translation handshaken in cycle t + 2 or
        later sees the fence, an earlier one may see either, and the choice is
-       free.
+       free. An apply from another instance and a parked fence follow the
+       rules given there.
    * - A translation and an address fence of its page
      - A translation handshaken after the fence's response was accepted sees
        the fence. One handshaken before that, or in the cycle of the
@@ -696,7 +710,7 @@ order.
      - The apply waits in the link buffer and competes with the cores in the
        rotation. Their order is free. Each takes effect two cycles after the
        fence unit takes it, and each is answered independently.
-   * - Broadcast fences from several instances
+   * - Broadcast fences in flight at once, from one instance or several
      - The root orders them, and every instance applies them in that order.
        The origin applies its own fence at its handshake, so its local order
        may differ from the root's. Their answers may return in any order.
@@ -792,6 +806,10 @@ At most one read per id is outstanding, so at most 16 reads are
 outstanding. The block asserts ``axi_r_ready_o`` in every cycle in which a
 read is outstanding, except for at most 4 cycles in a row.
 
+The master has no write channels. Its AR channel has no lock, QoS, region or
+user signals. Where the interconnect has them, they are tied to zero (a
+normal access).
+
 Shootdown links
 ---------------
 
@@ -804,12 +822,19 @@ inputs must be held low.
 Each link direction carries at most one 96-bit flit per cycle (``valid`` and
 ``flit``) and returns credits in the other direction as one-cycle pulses, one
 bit per message class (bit 0 for the request class, bit 1 for the response
-class). Every cycle in which a credit bit is high returns one credit of its
+class). There is no ready. Every cycle in which ``valid`` is high carries one
+flit, which the receiver takes, and the whole flit must be known in that
+cycle. Every cycle in which a credit bit is high returns one credit of its
 class. A sender starts with SDN_CREDITS (4) credits per class after reset,
 spends one for every flit of that class and never sends a flit without a
 credit. A receiver buffers up to SDN_CREDITS request-class flits and consumes
 response-class flits on arrival. Flit and credit outputs are registered, so a
-flit is valid in the cycle after the sender decides to send it.
+flit is valid in the cycle after the sender decides to send it, and a credit
+pulse received in cycle c can pay for a flit in cycle c + 1 at the earliest.
+
+The wiring of a link may delay the credit pulses, provided that it loses,
+adds and merges none and is reset with the instances. The latency figures of
+this document assume links without delay.
 
 .. list-table:: Messages
    :header-rows: 1
@@ -906,8 +931,12 @@ of an ack or a done.
      - Zero.
 
 Requests, acks and dones carry ``origin`` and ``tag``. Acks and dones carry
-nothing else, and every other field is zero. Applies carry the fields of the
-request unchanged.
+nothing else, and every other field is zero. A hold carries ``origin`` and
+``hold`` only. A request carries ``op``, ``virt``, ``rs1_x0``, ``rs2_x0``,
+``rs2`` and ``page`` of its fence request and ``hgatp[57:44]`` as ``vmid``,
+whatever the form of the fence, except that ``page`` is free while
+``rs1_x0`` is set. A receiver ignores the fields that the form does not use
+(see Fences). Applies carry the fields of the request unchanged.
 
 Tree protocol
    An instance takes an apply from its parent (the root takes the next
@@ -946,10 +975,12 @@ Reset of a tree
    sender holds SDN_CREDITS credits per class, every buffer is empty and no
    fence, tag or hold is outstanding. Because a neighbour in reset sends
    nothing and its partner is in reset with it, no flit or credit crosses a
-   link during reset or is lost at its end. Resetting one instance of a tree
-   alone is not supported. Its neighbours would keep credits and applies
-   that the reset instance has forgotten, and fences that wait for its acks
-   would never be answered.
+   link during reset or is lost at its end. Link inputs must also be low in
+   the first cycle after reset, which a neighbour that shares the reset
+   meets, because it has nothing to send before it has taken a fence.
+   Resetting one instance of a tree alone is not supported. Its neighbours
+   would keep credits and applies that the reset instance has forgotten, and
+   fences that wait for its acks would never be answered.
 
 Straps
 ------
@@ -974,7 +1005,9 @@ Straps
 Exactly one instance of a tree has ``root`` set, and every other instance
 has its up-port linked to a down-port of its parent. ``child_present`` names
 exactly the down-ports that are linked to a child. A tree holds at most eight
-instances. The straps must be stable whenever ``rst_ni`` is high.
+instances. An instance used alone has ``root`` set and no child present, and
+it answers a broadcast fence once its own apply is complete. The straps must
+be stable whenever ``rst_ni`` is high.
 
 Reset
 -----
@@ -982,7 +1015,10 @@ Reset
 While ``rst_ni`` is low every ready, valid and credit output is low, so no port
 accepts or offers a transfer. Requests and reads in flight when reset is
 asserted are abandoned, and the memory and the cores share the reset and drop
-them too. When reset ends every array is empty, every epoch and floor is zero
-and no fence is pending. A request may be offered in the first cycle after
-reset ends. Every ready output stays low in that cycle, so the request is
-taken one cycle later at the earliest.
+them too. When reset ends every array is empty, every epoch and floor is zero,
+no fence is pending and every request id of every core is free.
+
+The first cycle after reset is the cycle that ends with the first rising edge
+of ``clk_i`` at which ``rst_ni`` is high. A request may be offered in that
+cycle. Every ready output stays low in it, so the request is taken one cycle
+later at the earliest.
