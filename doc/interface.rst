@@ -522,9 +522,9 @@ Take effect
    effect for every translation handshaken after its response has been
    accepted. An apply of a broadcast fence from another instance takes effect
    in the same way, two cycles after the fence unit takes it from its link
-   buffer. That cycle is not shown at the ports. A translation handshaken
-   after the instance has sent its ack for the apply (the root, its first
-   done for it) sees the fence, and one handshaken earlier may see either.
+   buffer. That cycle is not shown at the ports. A translation of that
+   instance handshaken after the fence's response has been accepted at its
+   origin sees the fence, and one handshaken earlier may see either.
    A fence that would advance an epoch onto its floor is parked and
    retried 16 cycles later, and again until the scrubber has swept. It takes
    effect two cycles after the retry that is taken, and fences on other
