@@ -1012,8 +1012,10 @@ be stable whenever ``rst_ni`` is high.
 Reset
 -----
 
-While ``rst_ni`` is low every ready, valid and credit output is low, so no port
-accepts or offers a transfer. Requests and reads in flight when reset is
+Reset must be held low for at least 8 cycles of ``clk_i``, the length that
+every testbench uses. Shorter pulses have not been tested. While ``rst_ni`` is
+low every ready, valid and credit output is low, so no port accepts or offers a
+transfer. Requests and reads in flight when reset is
 asserted are abandoned, and the memory and the cores share the reset and drop
 them too. When reset ends every array is empty, every epoch and floor is zero,
 no fence is pending and every request id of every core is free.
