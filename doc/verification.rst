@@ -588,8 +588,9 @@ Sv39 and Sv48, and eight VMs whose G stage is Sv39x4, Sv48x4 or bare, each
 with four VS tables (bare, Sv39, Sv48, Sv39), 40 mappings per space and 4
 target pages per mapping. After building, the model makes 5% of all table
 entries malformed (pointers and leaves of both stages), and a fixed share of
-entry addresses answer SLVERR or DECERR on every read. A fault is never
-cached, so an erring page is walked again on each request, and 0.2% of
+entry addresses answer SLVERR or DECERR on every read. A walk that ends in an
+access fault fills nothing, so an erring page is walked again on each request,
+and 0.2% of
 addresses (``+axi_error_ppm=2000``, the default) give about 1% of read
 responses. Seed 2 runs 1% of addresses instead. The test reports both shares
 on its MEASURE lines. The testbench records the leaf bits of every target
