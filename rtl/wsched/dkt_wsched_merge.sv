@@ -9,7 +9,9 @@ module dkt_wsched_merge
   parameter  int LANES           = MISS_LANES,
   localparam int WALKER_BITS     = $clog2(WALKERS),
   localparam int PENDING_BITS    = $clog2(PENDING_ENTRIES),
-  localparam int LANE_BITS       = $clog2(LANES)
+  localparam int LANE_BITS       = $clog2(LANES),
+  localparam int COUNT_W         = $clog2(LANES + 1),
+  localparam int COUNT_LEVELS    = $clog2(PENDING_ENTRIES)
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -45,6 +47,8 @@ module dkt_wsched_merge
   logic [LANES-1:0] follower_ok;
   logic [LANES-1:0][PENDING_BITS-1:0] alloc_index;
   logic [LANES-1:0][PENDING_ENTRIES-1:0] alloc_grant;
+  logic [PENDING_ENTRIES-1:0] free_entry;
+  logic [PENDING_ENTRIES-1:0][COUNT_W-1:0] free_below;
   logic [LANES-1:0][PENDING_ENTRIES-1:0] free_grant;
   logic [LANES-1:0][PENDING_BITS-1:0] free_index;
   logic [LANES-1:0] free_found;
@@ -124,26 +128,71 @@ module dkt_wsched_merge
   end
 
   // free entries in index order, one per possible leader
-  for (genvar order = 0; order < LANES; order++) begin : g_free
-    logic [PENDING_ENTRIES-1:0] remaining;
-    logic [PENDING_ENTRIES-1:0] grant;
+  assign free_entry = ~pending_valid_i;
 
-    if (order == 0) begin : g_first
-      assign remaining = ~pending_valid_i;
-    end else begin : g_next
-      assign remaining = g_free[order-1].remaining & ~g_free[order-1].grant;
+  // Count the free entries below each entry in Kogge-Stone levels. The count saturates at LANES,
+  // which no order reaches, and the n-th free entry is the free one whose count is n.
+  for (genvar level = 0; level <= COUNT_LEVELS; level++) begin : g_count
+    logic [PENDING_ENTRIES-1:0][COUNT_W-1:0] span;
+
+    if (level == 0) begin : g_leaf
+      for (genvar entry = 0; entry < PENDING_ENTRIES; entry++) begin : g_entry
+        if (entry == 0) begin : g_none
+          assign span[entry] = '0;
+        end else begin : g_below
+          assign span[entry] = COUNT_W'(free_entry[entry-1]);
+        end
+      end
+    end else begin : g_node
+      localparam int STRIDE = 1 << (level - 1);
+
+      for (genvar entry = 0; entry < PENDING_ENTRIES; entry++) begin : g_entry
+        if (entry < STRIDE) begin : g_pass
+          assign span[entry] = g_count[level-1].span[entry];
+        end else begin : g_add
+          logic [COUNT_W:0] sum;
+
+          assign sum = {1'b0, g_count[level-1].span[entry]}
+                     + {1'b0, g_count[level-1].span[entry-STRIDE]};
+          assign span[entry] = sum > (COUNT_W + 1)'(LANES) ? COUNT_W'(LANES) : sum[COUNT_W-1:0];
+        end
+      end
+    end
+  end
+
+  assign free_below = g_count[COUNT_LEVELS].span;
+
+  for (genvar order = 0; order < LANES; order++) begin : g_free
+    logic [PENDING_BITS-1:0][PENDING_ENTRIES-1:0] select;
+
+    for (genvar entry = 0; entry < PENDING_ENTRIES; entry++) begin : g_entry
+      assign free_grant[order][entry] = free_entry[entry] && free_below[entry] == COUNT_W'(order);
     end
 
-    assign free_grant[order] = grant;
-
-    dkt_find_first #(
+    dkt_any_match #(
       .WIDTH(PENDING_ENTRIES)
-    ) u_free_first (
-      .req_i  (remaining),
-      .grant_o(grant),
-      .index_o(free_index[order]),
-      .found_o(free_found[order])
+    ) u_found (
+      .in_i (free_grant[order]),
+      .any_o(free_found[order])
     );
+
+    // one-hot to binary
+    always_comb begin
+      for (int bit_index = 0; bit_index < PENDING_BITS; bit_index++) begin
+        for (int entry = 0; entry < PENDING_ENTRIES; entry++) begin
+          select[bit_index][entry] = free_grant[order][entry] & entry[bit_index];
+        end
+      end
+    end
+
+    for (genvar bit_index = 0; bit_index < PENDING_BITS; bit_index++) begin : g_index
+      dkt_any_match #(
+        .WIDTH(PENDING_ENTRIES)
+      ) u_any (
+        .in_i (select[bit_index]),
+        .any_o(free_index[order][bit_index])
+      );
+    end
   end
 
   // lanes are served in a rotating order, and the n-th valid lane in that
@@ -223,6 +272,11 @@ module dkt_wsched_merge
   end
 
   // invariants
+  for (genvar order = 0; order < LANES; order++) begin : g_free_check
+    `DKT_ASSERT(FreeFoundByCount, free_found[order] == ($countones(free_entry) > order))
+    `DKT_ASSERT_ONEHOT0(FreeGrantOneHot, free_grant[order])
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     `DKT_ASSERT(FollowerLeads,
                 miss_ready_o[lane] && peer_found[lane] && !record_hit[lane]
