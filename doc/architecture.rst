@@ -68,7 +68,11 @@ its own types in a package beside it (``dkt_l2_pkg``, ``dkt_sdn_pkg`` and
 others). Assertion macros come from ``dkt_assert.svh``. Find-first,
 round-robin, oldest-first, any-match and all-done selections use the
 log-depth primitives of ``rtl/lib`` (dkt_prefix_or, dkt_find_first,
-dkt_rr_arb, dkt_age_matrix, dkt_any_match, dkt_all_done). The age-guarded
+dkt_rr_arb, dkt_age_matrix, dkt_any_match, dkt_all_done). The walk
+scheduler allocates pending entries with a log-depth count of the free entries
+below each entry. A new miss takes the free entry that has as many free entries
+below it as there are valid lanes ahead of the miss in the rotating lane order.
+The age-guarded
 arbitration of an L2 bank or the G-TLB RAM between probe, fill, lookup and
 scrub is dkt_bank_arb. dkt_id_tracker holds the request ids in flight at a
 core port for the response checks of each slice and of dkt_top, and only
