@@ -722,12 +722,16 @@ would. Ports without a link are tied off and must stay idle.
 A monitor on each link direction checks the following:
 
 * At most SDN_CREDITS flits of a class are in flight, counting the credits as
-  the sender sees them, and no credit is returned for a flit not sent.
+  they reach the sender after the delay line. A credit pays for flits from
+  the cycle after it reaches the sender, never for a flit in its own cycle.
+* A receiver returns no credit for a flit that it has not taken in an earlier
+  cycle.
 * Requests and acks travel up, applies and dones down, holds either way, and
   the reserved bits are zero. Acks and dones carry only ``origin`` and
   ``tag``, and a hold carries only the sender's id and its level.
-* A response-class flit is credited by its receiver within 4 cycles, because
-  that class is consumed on arrival.
+* The receiver returns the credit of a response-class flit in exactly the
+  next cycle, before the delay line, and sends no other response-class
+  credit, because that class is consumed on arrival.
 * Every hold message changes the level last sent on its link direction.
 
 A checker across the links follows every broadcast fence from its first

@@ -15,9 +15,6 @@ package tb_tree_pkg;
   localparam int CLASS_REQUEST = int'(SDN_CLASS_REQUEST);
   localparam int CLASS_RESPONSE = int'(SDN_CLASS_RESPONSE);
 
-  // cycles from a response-class flit's arrival to its credit at the receiver
-  localparam int RESPONSE_CREDIT_LIMIT = 4;
-
   // longest credit delay of tb_link_if
   localparam int LINK_MAX_DELAY = 64;
 

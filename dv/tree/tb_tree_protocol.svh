@@ -77,7 +77,7 @@ class tb_link_monitor;
   bit upward;
   int in_flight[SDN_CLASSES];
   int held[SDN_CLASSES];
-  longint response_arrivals[$];
+  bit response_taken;
   longint flits[SDN_CLASSES];
   int peak[SDN_CLASSES];
   longint starved_cycles[SDN_CLASSES];
@@ -98,46 +98,46 @@ class tb_link_monitor;
       in_flight[c] = 0;
       held[c] = 0;
     end
-    response_arrivals.delete();
+    response_taken = 1'b0;
   endfunction
 
-  // credit_rx leaves the receiver, credit_tx reaches the sender
+  // Both ends are checked against the counts left by the previous cycle, because flit and credit
+  // outputs are registered, so a credit pays for flits from the cycle after it reaches the sender.
+  // credit_rx leaves the receiver, and credit_tx reaches the sender after the link wiring delay.
   function void sample (longint cycle, logic valid, sdn_flit_t flit,
                         logic [SDN_CLASSES-1:0] credit_rx, logic [SDN_CLASSES-1:0] credit_tx);
-    for (int c = 0; c < SDN_CLASSES; c++) begin
-      if (credit_tx[c]) begin
-        in_flight[c]--;
-        if (in_flight[c] < 0) begin
-          tb_log::error($sformatf("%s: class %0d credit returned with no flit outstanding", name, c
-                        ));
-          in_flight[c] = 0;
-        end
-      end
-      if (credit_rx[c]) begin
-        held[c]--;
-        if (held[c] < 0) begin
-          tb_log::error($sformatf(
-                        "%s: receiver returned a class %0d credit it did not hold", name, c));
-          held[c] = 0;
-        end
-        if (c == CLASS_RESPONSE && response_arrivals.size() > 0) begin
-          longint waited = cycle - response_arrivals.pop_front();
-          if (waited > longint'(RESPONSE_CREDIT_LIMIT))
-            tb_log::error($sformatf(
-                          "%s: response-class flit held %0d cycles before its credit, at most %0d",
-                          name,
-                          waited,
-                          RESPONSE_CREDIT_LIMIT
-                          ));
-        end
-      end
-    end
+    int flit_class = -1;
 
+    // response credit one cycle after its flit
+    if (response_taken && !credit_rx[CLASS_RESPONSE])
+      tb_log::error($sformatf(
+                    "%s: no response-class credit in cycle %0d for the flit of cycle %0d",
+                    name,
+                    cycle,
+                    cycle - 1
+                    ));
+    if (!response_taken && credit_rx[CLASS_RESPONSE])
+      tb_log::error($sformatf(
+                    "%s: response-class credit in cycle %0d without a response-class flit in cycle %0d",
+                    name,
+                    cycle,
+                    cycle - 1
+                    ));
+
+    // credits leaving the receiver
+    if (credit_rx[CLASS_REQUEST] && held[CLASS_REQUEST] == 0)
+      tb_log::error($sformatf(
+                    "%s: receiver returned a request-class credit in cycle %0d that it did not hold",
+                    name,
+                    cycle
+                    ));
+    foreach (held[c]) if (credit_rx[c] && held[c] > 0) held[c]--;
+
+    // flit against the credits the sender held
     if (valid) begin
-      bit request_class = is_request_class(flit.msg);
-      int c = request_class ? CLASS_REQUEST : CLASS_RESPONSE;
       bit allowed = flit.msg == SDN_MSG_HOLD || (upward ? flit.msg inside {SDN_MSG_REQUEST, SDN_MSG_ACK} :
           flit.msg inside {SDN_MSG_APPLY, SDN_MSG_DONE});
+      flit_class = is_request_class(flit.msg) ? CLASS_REQUEST : CLASS_RESPONSE;
       if (!allowed)
         tb_log::error(
             $sformatf(
@@ -146,22 +146,33 @@ class tb_link_monitor;
       if (flit.reserved != '0)
         tb_log::error($sformatf(
                       "%s: reserved bits %h set in %s", name, flit.reserved, describe_flit(flit)));
-      flits[c]++;
-      in_flight[c]++;
-      held[c]++;
-      if (in_flight[c] > SDN_CREDITS)
+      if (in_flight[flit_class] >= SDN_CREDITS)
         tb_log::error($sformatf(
-                      "%s: %0d class %0d flits in flight, at most SDN_CREDITS (%0d)",
+                      "%s: class %0d flit in cycle %0d without a credit, %0d flits in flight",
                       name,
-                      in_flight[c],
-                      c,
-                      SDN_CREDITS
+                      flit_class,
+                      cycle,
+                      in_flight[flit_class]
                       ));
-      if (in_flight[c] > peak[c]) peak[c] = in_flight[c];
-      if (c == CLASS_RESPONSE) response_arrivals.push_back(cycle);
+      flits[flit_class]++;
+      held[flit_class]++;
     end
+    response_taken = flit_class == CLASS_RESPONSE;
 
-    foreach (in_flight[c]) if (in_flight[c] >= SDN_CREDITS) starved_cycles[c]++;
+    // credits reaching the sender
+    for (int c = 0; c < SDN_CLASSES; c++) begin
+      if (credit_tx[c] && in_flight[c] == 0)
+        tb_log::error($sformatf(
+                      "%s: class %0d credit reached the sender in cycle %0d with no flit outstanding",
+                      name,
+                      c,
+                      cycle
+                      ));
+      if (credit_tx[c] && in_flight[c] > 0) in_flight[c]--;
+      if (c == flit_class) in_flight[c]++;
+      if (in_flight[c] > peak[c]) peak[c] = in_flight[c];
+      if (in_flight[c] >= SDN_CREDITS) starved_cycles[c]++;
+    end
   endfunction
 
   function bit quiet();
