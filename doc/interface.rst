@@ -255,7 +255,10 @@ Encodings
 
 The header ``include/dkt_regs.h`` gives every value below, the response
 permission bits, the flit field positions, the message values, the credit
-bits, SDN_CREDITS and the strap positions as ``DKT_`` macros.
+bits, SDN_CREDITS and the strap positions as ``DKT_`` macros. Every
+multi-bit flit or strap field has a ``_WIDTH`` macro beside its ``_LSB``
+macro, and ``DKT_FLIT_WIDTH`` and ``DKT_STRAP_WIDTH`` give the whole flit and
+strap.
 ``dv/unit/regs`` checks each of them against ``dkt_pkg`` in both directions,
 and fails on any macro of the header that it does not check.
 

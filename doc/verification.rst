@@ -1105,10 +1105,12 @@ Unit testbenches
        G walk cache, the lookup hold during a GPA probe, scrub and epoch wrap.
    * - dv/unit/regs
      - Every value of the register header in ``include/``, compiled as C++
-       into the testbench's DPI code, against the encodings, flit field positions, credit bits and strap
-       positions of ``dkt_pkg``, in both directions, so a value missing from
-       either side also fails. The test also reads the header text and fails
-       on a macro that it does not check.
+       into the testbench's DPI code, against the encodings, the flit and
+       strap field positions and widths, the flit and strap widths and the
+       credit bits of ``dkt_pkg``, in both directions, so a value missing from
+       either side also fails. A field that the header names by one ``_BIT``
+       macro must be one bit wide in ``dkt_pkg``. The test also reads the
+       header text and fails on a macro that it does not check.
 
 Formal
 ------

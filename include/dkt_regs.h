@@ -52,17 +52,25 @@
 #define DKT_PERM_W (1u << 2)
 #define DKT_PERM_R (1u << 3)
 
-/* shootdown flit, bit positions in the 96-bit flit */
+/* shootdown flit, bit positions and widths in the 96-bit flit */
+#define DKT_FLIT_WIDTH 96u
 #define DKT_FLIT_MSG_LSB 93u
+#define DKT_FLIT_MSG_WIDTH 3u
 #define DKT_FLIT_ORIGIN_LSB 90u
+#define DKT_FLIT_ORIGIN_WIDTH 3u
 #define DKT_FLIT_TAG_LSB 86u
+#define DKT_FLIT_TAG_WIDTH 4u
 #define DKT_FLIT_OP_LSB 84u
+#define DKT_FLIT_OP_WIDTH 2u
 #define DKT_FLIT_VIRT_BIT 83u
 #define DKT_FLIT_RS1_X0_BIT 82u
 #define DKT_FLIT_RS2_X0_BIT 81u
 #define DKT_FLIT_VMID_LSB 67u
+#define DKT_FLIT_VMID_WIDTH 14u
 #define DKT_FLIT_RS2_LSB 51u
+#define DKT_FLIT_RS2_WIDTH 16u
 #define DKT_FLIT_PAGE_LSB 13u
+#define DKT_FLIT_PAGE_WIDTH 38u
 #define DKT_FLIT_HOLD_BIT 12u
 
 #define DKT_MSG_REQUEST 0u
@@ -76,9 +84,12 @@
 #define DKT_CREDIT_RESPONSE_BIT 1u
 #define DKT_SDN_CREDITS 4u
 
-/* straps, bit positions in strap_i */
+/* straps, bit positions and widths in strap_i */
+#define DKT_STRAP_WIDTH 6u
 #define DKT_STRAP_INSTANCE_LSB 3u
+#define DKT_STRAP_INSTANCE_WIDTH 3u
 #define DKT_STRAP_ROOT_BIT 2u
 #define DKT_STRAP_CHILD_LSB 0u
+#define DKT_STRAP_CHILD_WIDTH 2u
 
 #endif

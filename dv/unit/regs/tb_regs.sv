@@ -25,6 +25,14 @@ module tb_regs;
     return -1;
   endfunction
 
+  // a field that the header names by one _BIT macro
+  function automatic void expect_one_bit(string name, int width);
+    if (width != 1) begin
+      $display("ERROR: DKT_%s names one bit and the field has %0d in dkt_pkg", name, width);
+      errors++;
+    end
+  endfunction
+
   function automatic int perm_bit(perm_t perm);
     return int'(4'(perm));
   endfunction
@@ -206,6 +214,20 @@ module tb_regs;
     flit.hold = 1'b1;
     expected["FLIT_HOLD_BIT"] = flit_lsb(flit);
 
+    // flit field widths
+    expected["FLIT_WIDTH"] = $bits(sdn_flit_t);
+    expected["FLIT_MSG_WIDTH"] = $bits(flit.msg);
+    expected["FLIT_ORIGIN_WIDTH"] = $bits(flit.origin);
+    expected["FLIT_TAG_WIDTH"] = $bits(flit.tag);
+    expected["FLIT_OP_WIDTH"] = $bits(flit.op);
+    expected["FLIT_VMID_WIDTH"] = $bits(flit.vmid);
+    expected["FLIT_RS2_WIDTH"] = $bits(flit.rs2);
+    expected["FLIT_PAGE_WIDTH"] = $bits(flit.page);
+    expect_one_bit("FLIT_VIRT_BIT", $bits(flit.virt));
+    expect_one_bit("FLIT_RS1_X0_BIT", $bits(flit.rs1_x0));
+    expect_one_bit("FLIT_RS2_X0_BIT", $bits(flit.rs2_x0));
+    expect_one_bit("FLIT_HOLD_BIT", $bits(flit.hold));
+
     // credit classes and strap fields
     expected["CREDIT_REQUEST_BIT"] = int'(SDN_CLASS_REQUEST);
     expected["CREDIT_RESPONSE_BIT"] = int'(SDN_CLASS_RESPONSE);
@@ -219,6 +241,10 @@ module tb_regs;
     strap = '0;
     strap.child_present = 1;
     expected["STRAP_CHILD_LSB"] = strap_lsb(strap);
+    expected["STRAP_WIDTH"] = $bits(strap_t);
+    expected["STRAP_INSTANCE_WIDTH"] = $bits(strap.instance_id);
+    expected["STRAP_CHILD_WIDTH"] = $bits(strap.child_present);
+    expect_one_bit("STRAP_ROOT_BIT", $bits(strap.root));
   endtask
 
   initial begin
