@@ -722,12 +722,16 @@ would. Ports without a link are tied off and must stay idle.
 A monitor on each link direction checks the following:
 
 * At most SDN_CREDITS flits of a class are in flight, counting the credits as
-  the sender sees them, and no credit is returned for a flit not sent.
+  they reach the sender after the delay line. A credit pays for flits from
+  the cycle after it reaches the sender, never for a flit in its own cycle.
+* A receiver returns no credit for a flit that it has not taken in an earlier
+  cycle.
 * Requests and acks travel up, applies and dones down, holds either way, and
   the reserved bits are zero. Acks and dones carry only ``origin`` and
   ``tag``, and a hold carries only the sender's id and its level.
-* A response-class flit is credited by its receiver within 4 cycles, because
-  that class is consumed on arrival.
+* The receiver returns the credit of a response-class flit in exactly the
+  next cycle, before the delay line, and sends no other response-class
+  credit, because that class is consumed on arrival.
 * Every hold message changes the level last sent on its link direction.
 
 A checker across the links follows every broadcast fence from its first
@@ -1101,10 +1105,12 @@ Unit testbenches
        G walk cache, the lookup hold during a GPA probe, scrub and epoch wrap.
    * - dv/unit/regs
      - Every value of the register header in ``include/``, compiled as C++
-       into the testbench's DPI code, against the encodings, flit field positions, credit bits and strap
-       positions of ``dkt_pkg``, in both directions, so a value missing from
-       either side also fails. The test also reads the header text and fails
-       on a macro that it does not check.
+       into the testbench's DPI code, against the encodings, the flit and
+       strap field positions and widths, the flit and strap widths and the
+       credit bits of ``dkt_pkg``, in both directions, so a value missing from
+       either side also fails. A field that the header names by one ``_BIT``
+       macro must be one bit wide in ``dkt_pkg``. The test also reads the
+       header text and fails on a macro that it does not check.
 
 Formal
 ------
