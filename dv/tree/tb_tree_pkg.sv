@@ -28,6 +28,7 @@ package tb_tree_pkg;
   `include "tb_tree_race_tests.svh"
   `include "tb_tree_stress_tests.svh"
   `include "tb_tree_meet_tests.svh"
+  `include "tb_tree_stall_tests.svh"
 
   function automatic tb_tree_test create_tree_test(string name, tb_tree_env env);
     case (name)
@@ -85,6 +86,10 @@ package tb_tree_pkg;
       end
       "tree_meet_apply_local": begin
         tb_tree_meet_apply_local_test test = new(env);
+        return test;
+      end
+      "bcast_stall": begin
+        tb_bcast_stall_test test = new(env);
         return test;
       end
       default: return null;

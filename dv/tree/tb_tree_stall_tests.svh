@@ -1,0 +1,722 @@
+// a translation sent by the stall test, with the page it asked for
+class tb_stall_request;
+  int node;
+  int space;
+  tb_item item;
+
+  function new(int instance_index, int space_index, tb_item request);
+    node  = instance_index;
+    space = space_index;
+    item  = request;
+  endfunction
+endclass
+
+// the table change made for one broadcast fence
+class tb_stall_change;
+  tb_tree_fence fence;
+  int version;
+  bit kills_context;
+  int space;
+  longint unsigned va;
+
+  function new(tb_tree_fence made, int changed, bit context_fence, int space_index,
+               longint unsigned address);
+    fence = made;
+    version = changed;
+    kills_context = context_fence;
+    space = space_index;
+    va = address;
+  endfunction
+endclass
+
+// broadcast fences of every form while cores hold core_resp_ready_i low, at the origin and in
+// other instances, with translations on every instance and slow credits on the links
+class tb_bcast_stall_test extends tb_tree_stress_test;
+  localparam int LOW_MIN = 100;
+  localparam int LOW_MAX = 1500;
+  localparam int TOGGLE_MIN = 20;
+  localparam int TOGGLE_MAX = 400;
+  localparam int HIGH_MIN = 20;
+  localparam int HIGH_MAX = 300;
+  localparam int LONG_EXTRA = 1000;
+
+  localparam int PROBE_CORE = 5;
+
+  localparam int MODE_LOW = 0;
+  localparam int MODE_TOGGLE = 1;
+  localparam int MODE_HIGH = 2;
+
+  int phase_cycles;
+  bit stalling[NUM_INSTANCES][NUM_CORES];
+  int stall_mode[NUM_INSTANCES][NUM_CORES];
+  longint stall_until[NUM_INSTANCES][NUM_CORES];
+  bit toggle_level[NUM_INSTANCES][NUM_CORES];
+
+  tb_stall_request watched[$];
+  tb_stall_change changes[$];
+
+  // cover counts
+  int bcast_forms_seen[NUM_FORMS];
+  longint aimed_fences;
+  longint old_answers;
+  longint held_across;
+  longint origin_held;
+  longint remote_stalled;
+  longint release_checked;
+  longint watched_until;
+  longint origin_close;
+  longint remote_close;
+
+  // measured figures
+  longint release_answer_max;
+  longint origin_old_offset_max;
+  longint remote_old_offset_max;
+  longint remote_old_after_mark_max;
+  longint local_completion_max;
+  longint local_port_wait_max;
+
+  function new(tb_tree_env tree_env);
+    super.new(tree_env);
+    requests = 1000000;
+    fences = 1000000;
+    phase_cycles = 3000;
+    foreach (bcast_forms_seen[f]) bcast_forms_seen[f] = 0;
+    aimed_fences = 0;
+    old_answers = 0;
+    held_across = 0;
+    origin_held = 0;
+    remote_stalled = 0;
+    release_checked = 0;
+    watched_until = 0;
+    origin_close = 0;
+    remote_close = 0;
+    remote_old_after_mark_max = -1000;
+    release_answer_max = 0;
+    origin_old_offset_max = -1000;
+    remote_old_offset_max = -1000;
+    local_completion_max = 0;
+    local_port_wait_max = 0;
+    foreach (stalling[i, c]) begin
+      stalling[i][c] = 1'b0;
+      stall_mode[i][c] = MODE_HIGH;
+      stall_until[i][c] = 0;
+      toggle_level[i][c] = 1'b0;
+    end
+  endfunction
+
+  virtual function void configure();
+    void'($value$plusargs("phase_cycles=%d", phase_cycles));
+  endfunction
+
+  // few pages, so that held responses and remaps often meet on one page
+  virtual function void build();
+    build_world(2, 2, 2, 8);
+  endfunction
+
+  // stall pattern
+  function void start_stall(int node, int core);
+    stalling[node][core] = 1'b1;
+    stall_mode[node][core] = MODE_HIGH;
+    stall_until[node][core] = tree.cycle;
+  endfunction
+
+  function void stop_stalls(int ready_percent);
+    foreach (stalling[i, c]) begin
+      stalling[i][c] = 1'b0;
+      tree.envs[i].cores[c].ready_percent = ready_percent;
+    end
+  endfunction
+
+  function void step_stalls();
+    foreach (stalling[i, c]) begin
+      if (!stalling[i][c]) continue;
+      if (tree.cycle >= stall_until[i][c]) begin
+        int pick = rng.below(10);
+        if (stall_mode[i][c] != MODE_LOW && pick < 5) begin
+          stall_mode[i][c]  = MODE_LOW;
+          stall_until[i][c] = tree.cycle + longint'(rng.range(LOW_MIN, LOW_MAX));
+        end else if (pick < 8) begin
+          stall_mode[i][c]  = MODE_TOGGLE;
+          stall_until[i][c] = tree.cycle + longint'(rng.range(TOGGLE_MIN, TOGGLE_MAX));
+        end else begin
+          stall_mode[i][c]  = MODE_HIGH;
+          stall_until[i][c] = tree.cycle + longint'(rng.range(HIGH_MIN, HIGH_MAX));
+        end
+      end
+      toggle_level[i][c] = !toggle_level[i][c];
+      case (stall_mode[i][c])
+        MODE_LOW: tree.envs[i].cores[c].ready_percent = 0;
+        MODE_TOGGLE: tree.envs[i].cores[c].ready_percent = toggle_level[i][c] ? 100 : 0;
+        default: tree.envs[i].cores[c].ready_percent = 100;
+      endcase
+    end
+  endfunction
+
+  function bit instance_low(int node);
+    foreach (stalling[node][c])
+    if (stalling[node][c] && stall_mode[node][c] == MODE_LOW) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Core 5 of every instance mostly looks up the page of the newest open change, its own
+  // instance's first, so that lookups are handshaken all around the handshake, apply and ack
+  // of its fence.
+  function void translate(int node, int core);
+    int space = random_space(rng.percent(70));
+    longint unsigned va = random_page(space) + longint'(rng.below(512) * 8);
+    int pick = rng.below(10);
+    tb_item item;
+    tb_stall_request entry;
+    if (core == PROBE_CORE && changes.size() > 0 && rng.percent(80)) begin
+      tb_stall_change target = changes[$];
+      foreach (changes[k]) if (changes[k].fence.origin == node) target = changes[k];
+      space = target.space;
+      va = (target.va & ~64'hfff) + longint'(rng.below(512) * 8);
+      pick = 0;
+    end
+    item = tree.send(
+        node,
+        core,
+        request(
+            space, va, pick < 6 ? ACC_LOAD : (pick < 9 ? ACC_STORE : ACC_EXEC)
+        ),
+        $sformatf(
+            "request %0d", sent)
+    );
+    entry = new(node, space, item);
+    watched.push_back(entry);
+    sent++;
+  endfunction
+
+  // a translation response that waits on its port with ready low
+  function tb_stall_request held_request();
+    tb_stall_request held[$];
+    foreach (watched[k])
+    if (watched[k].item.valid_cycle >= 0 && !watched[k].item.answered) held.push_back(watched[k]);
+    if (held.size() == 0) return null;
+    return held[rng.below(held.size())];
+  endfunction
+
+  // Half the fences aim at the page of a response held on some port, so that the rule on old
+  // answers after retirement is met often. The remap follows the rules of the stress tests.
+  function void stall_fence(int node, int core, bit broadcast);
+    tb_stall_request aimed = rng.percent(50) ? held_request() : null;
+    int form;
+    int space;
+    longint unsigned va;
+    int vm;
+    longint unsigned leaf;
+    string name;
+    tb_tree_fence fence;
+    int first_version = dkt_dpi_version();
+    bit remapped = 1'b0;
+
+    if (aimed != null) begin
+      bit guest = 1'b0;
+      foreach (guest_spaces[s]) if (guest_spaces[s] == aimed.space) guest = 1'b1;
+      form  = guest ? 4 + rng.below(NUM_FORMS - 4) : rng.below(4);
+      space = aimed.space;
+      va    = aimed.item.req.rs1;
+      aimed_fences++;
+    end else begin
+      form  = rng.below(NUM_FORMS);
+      space = random_space(guest_form(form));
+      va    = random_page(space);
+    end
+    vm = guest_form(form) ? g_of[space] : space;
+    leaf = covered_leaf(form, space, va);
+    name = $sformatf(
+        "fence %0d %s %s from instance %0d core %0d%s",
+        fenced,
+        broadcast ? "broadcast" : "local",
+        form_name(
+            form
+        ),
+        node,
+        core,
+        aimed != null ? " on a held page" : ""
+    );
+    fenced++;
+    if (broadcast && leaf != NO_ADDRESS && !busy_leaves.exists(leaf) && !vm_busy(vm)) begin
+      remap(form, space, va, name);
+      remapped = 1'b1;
+    end
+    fence = tree.fence(node, core, fence_request(form, space, va, broadcast), name);
+    if (broadcast) bcast_forms_seen[form]++;
+    if (!remapped) return;
+    busy_leaves[leaf] = leaf;
+    leaf_fences.push_back(fence);
+    fence_leaves.push_back(leaf);
+    vm_fences.push_back(fence);
+    fence_vms.push_back(vm);
+    if (dkt_dpi_version() != first_version + 1)
+      tb_log::error($sformatf(
+                    "test setup: %s made %0d table changes, one expected",
+                    name,
+                    dkt_dpi_version() - first_version
+                    ));
+    else begin
+      tb_stall_change change = new(fence, dkt_dpi_version(), context_form(form), space, va);
+      changes.push_back(change);
+    end
+  endfunction
+
+  // checks on answers from before a change
+  // cycles in which the instance must have applied the fence: below the root its ack, at the
+  // root its first done
+  function tb_bcast link_fence(tb_tree_fence fence);
+    foreach (tree.protocol.fences[f])
+    if (tree.protocol.fences[f].item == fence.item) return tree.protocol.fences[f];
+    return null;
+  endfunction
+
+  function longint applied_by(tb_bcast seen, int node);
+    longint first = -1;
+    if (node != ROOT_INSTANCE) return seen.ack_cycle[link_above(node)];
+    foreach (LINK_PARENT[l])
+    if (LINK_PARENT[l] == ROOT_INSTANCE && seen.done_cycle[l] >= 0 &&
+        (first < 0 || seen.done_cycle[l] < first))
+      first = seen.done_cycle[l];
+    return first;
+  endfunction
+
+  function longint apply_arrival(tb_bcast seen, int node);
+    if (node != ROOT_INSTANCE) return seen.apply_cycle[link_above(node)];
+    return seen.apply_cycle[link_toward(ROOT_INSTANCE, LINK_CHILD[0])];
+  endfunction
+
+  // The response is old for a change when it equals the translation of the tables just before
+  // the change and differs from the one just after. While the fence of a change is open no other
+  // change of its VM is made, so the two views differ by that change alone.
+  function void check_answer(tb_stall_request entry);
+    tb_item item = entry.item;
+    foreach (changes[k]) begin
+      tb_stall_change change = changes[k];
+      tb_tree_fence fence = change.fence;
+      tb_bcast seen;
+      core_resp_t old_view;
+      core_resp_t new_view;
+      int refs;
+      bit old;
+      longint offset;
+      longint mark;
+      longint arrival;
+      if (fence.item.answered && item.answer_cycle > fence.item.answer_cycle) continue;
+      old_view = model_response(item.req, change.version - 1, refs);
+      new_view = model_response(item.req, change.version, refs);
+      if (old_view == new_view) continue;
+      old = item.resp == old_view;
+
+      // old answers after retirement
+      if (old) begin
+        old_answers++;
+        if (fence.item.accept_cycle >= 0 && item.answer_cycle > fence.item.accept_cycle)
+          held_across++;
+        if (fence.item.valid_cycle >= 0 && item.answer_cycle >= fence.item.valid_cycle)
+          tb_log::error($sformatf(
+                        "instance %0d core %0d %s: answer from before the change of %s accepted in cycle %0d, the fence was answered in cycle %0d (valid on instance %0d core %0d)",
+                        entry.node,
+                        item.core,
+                        item.name,
+                        fence.item.name,
+                        item.answer_cycle,
+                        fence.item.valid_cycle,
+                        fence.origin,
+                        fence.item.core
+                        ));
+      end
+      if (!change.kills_context || fence.item.accept_cycle < 0) continue;
+
+      // take-effect at the origin
+      if (entry.node == fence.origin) begin
+        offset = item.accept_cycle - fence.item.accept_cycle;
+        if (offset >= 2 && offset <= 4) origin_close++;
+        if (!old) continue;
+        if (offset > origin_old_offset_max) origin_old_offset_max = offset;
+        if (offset >= 2)
+          tb_log::error($sformatf(
+                        "instance %0d core %0d %s: handshaken %0d cycles after %s, answered from the tables before its change",
+                        entry.node,
+                        item.core,
+                        item.name,
+                        offset,
+                        fence.item.name
+                        ));
+        continue;
+      end
+
+      // take-effect of the apply elsewhere, bounded by the ack or done of the instance
+      seen = link_fence(fence);
+      if (seen == null) continue;
+      mark = applied_by(seen, entry.node);
+      arrival = apply_arrival(seen, entry.node);
+      if (mark >= 0 && item.accept_cycle > mark && item.accept_cycle <= mark + 8) remote_close++;
+      if (!old) continue;
+      if (arrival >= 0 && item.accept_cycle - arrival > remote_old_offset_max)
+        remote_old_offset_max = item.accept_cycle - arrival;
+      if (mark >= 0 && item.accept_cycle - mark > remote_old_after_mark_max)
+        remote_old_after_mark_max = item.accept_cycle - mark;
+      if (mark >= 0 && item.accept_cycle > mark)
+        tb_log::error($sformatf(
+                      "instance %0d core %0d %s: handshaken in cycle %0d, after the instance sent the %s of %s in cycle %0d, answered from the tables before its change",
+                      entry.node,
+                      item.core,
+                      item.name,
+                      item.accept_cycle,
+                      entry.node == ROOT_INSTANCE ? "done" : "ack",
+                      fence.item.name,
+                      mark
+                      ));
+    end
+  endfunction
+
+  function void check_answers();
+    tb_stall_request kept[$];
+    tb_stall_change  open[$];
+    foreach (watched[k])
+    if (watched[k].item.answered) check_answer(watched[k]);
+    else kept.push_back(watched[k]);
+    watched = kept;
+
+    // a change whose fence answer has been accepted is bound by the model from then on
+    foreach (changes[k])
+    if (!changes[k].fence.item.answered || changes[k].fence.item.answer_cycle + 2 >= tree.cycle)
+      open.push_back(changes[k]);
+    changes = open;
+  endfunction
+
+  function void watch_fences();
+    longint now = tree.cycle;
+    foreach (tree.fences[f]) begin
+      tb_tree_fence fence = tree.fences[f];
+      bit other_low = 1'b0;
+      if (!fence.broadcast || fence.item.accept_cycle <= watched_until ||
+          fence.item.accept_cycle > now)
+        continue;
+      foreach (tree.envs[i]) if (i != fence.origin && instance_low(i)) other_low = 1'b1;
+      if (other_low) remote_stalled++;
+    end
+    watched_until = now;
+  endfunction
+
+  task step();
+    step_stalls();
+    release_leaves();
+    watch_tags();
+    watch_fences();
+    @(posedge tree.envs[0].vif.clk);
+    check_answers();
+  endtask
+
+  // Every request open at the release is answered within the response bound of the release,
+  // grown for translations by their covering fences, once no core holds a response back.
+  task release_all(string name, ref tb_tree_fence started[$]);
+    longint released;
+    longint phase_last = 0;
+    tb_stall_request open[$];
+    tb_tree_fence waiting[$];
+    stop_stalls(100);
+    foreach (tree.envs[i]) tree.envs[i].set_rates(100, 100);
+    released = tree.cycle;
+    foreach (watched[k]) if (!watched[k].item.answered) open.push_back(watched[k]);
+    foreach (tree.fences[f]) if (tree.fences[f].accepted) waiting.push_back(tree.fences[f]);
+    while (!(tree.idle() && tree.links_quiet()) && !tree.hung() &&
+           tree.cycle - released < 4 * env.response_bound() + 20000)
+      step();
+    drain_tree(name);
+    foreach (open[k]) begin
+      tb_item item = open[k].item;
+      longint after = item.valid_cycle - released;
+      if (item.valid_cycle < 0) continue;
+      release_checked++;
+      if (after > tree.grown_bound(open[k].node, item))
+        tb_log::error($sformatf(
+                      "%s: instance %0d core %0d %s answered %0d cycles after every core took responses again, bound %0d",
+                      name,
+                      open[k].node,
+                      item.core,
+                      item.name,
+                      after,
+                      tree.grown_bound(
+                          open[k].node, item
+                      )
+                      ));
+    end
+    foreach (waiting[f]) begin
+      longint after = waiting[f].item.valid_cycle - released;
+      if (waiting[f].item.valid_cycle < 0) continue;
+      release_checked++;
+      if (after > release_answer_max) release_answer_max = after;
+      if (after > phase_last) phase_last = after;
+      if (after > env.response_bound())
+        tb_log::error($sformatf(
+                      "%s: %s answered %0d cycles after every core took responses again, bound %0d",
+                      name,
+                      waiting[f].item.name,
+                      after,
+                      env.response_bound()
+                      ));
+    end
+    foreach (started[f]) begin
+      if (!started[f].answered)
+        tb_log::error($sformatf("%s: %s never answered", name, started[f].item.name));
+      else if (started[f].broadcast && started[f].item.answer_cycle > started[f].item.valid_cycle)
+        origin_held++;
+    end
+    tb_log::info($sformatf(
+                 "%s: released in cycle %0d, the last open fence answered %0d cycles later",
+                 name,
+                 released,
+                 phase_last
+                 ));
+  endtask
+
+  function void set_delays(int delays[NUM_LINKS][2]);
+    foreach (delays[l]) tree.set_credit_delay(l, delays[l][0], delays[l][1]);
+  endfunction
+
+  function void check_starved(string name, int delays[NUM_LINKS][2],
+                              longint starved_before[NUM_LINKS][2]);
+    foreach (LINK_PARENT[l])
+    for (int d = 0; d < 2; d++)
+    if (delays[l][d] >= 40 && tree.monitors[l][d].starved_cycles[CLASS_REQUEST] +
+            tree.monitors[l][d].starved_cycles[CLASS_RESPONSE] == starved_before[l][d])
+      tb_log::error($sformatf(
+                    "cover: %s never ran out of credit in phase %s", tree.monitors[l][d].name, name
+                    ));
+  endfunction
+
+  function void mark_starved(output longint starved_before[NUM_LINKS][2]);
+    foreach (LINK_PARENT[l])
+    for (int d = 0; d < 2; d++)
+    starved_before[l][d] = tree.monitors[l][d].starved_cycles[CLASS_REQUEST] +
+            tree.monitors[l][d].starved_cycles[CLASS_RESPONSE];
+  endfunction
+
+  // Cores 6 and 7 of every instance broadcast and stall their own responses, cores 0 to 5
+  // translate with ready at 50 to 100%.
+  task origin_phase(string name, int delays[NUM_LINKS][2]);
+    tb_tree_fence started[$];
+    longint starved[NUM_LINKS][2];
+    longint stop;
+    drain_tree({"before ", name});
+    set_delays(delays);
+    mark_starved(starved);
+    tb_log::info($sformatf("stall phase %s", name));
+    foreach (tree.envs[i])
+      foreach (tree.envs[i].cores[c]) begin
+        tree.envs[i].cores[c].valid_percent = 100;
+        tree.envs[i].cores[c].ready_percent = c == PROBE_CORE ? 100 : rng.range(50, 100);
+        if (c >= 6) start_stall(i, c);
+      end
+    stop = tree.cycle + longint'(phase_cycles);
+    while (tree.cycle < stop && !tree.hung()) begin
+      for (int i = 0; i < NUM_INSTANCES; i++) begin
+        for (int c = 0; c < 6; c++) if (tree.envs[i].cores[c].queue.size() < 2) translate(i, c);
+        for (int c = 6; c < NUM_CORES; c++)
+        if (tree.envs[i].cores[c].queue.size() == 0) begin
+          if (rng.percent(5)) begin
+            stall_fence(i, c, rng.percent(90));
+            started.push_back(tree.fences[$]);
+          end else if (rng.percent(20)) translate(i, c);
+        end
+      end
+      step();
+    end
+    release_all(name, started);
+    check_starved(name, delays, starved);
+  endtask
+
+  // Every core of the stalled instance translates under the stall pattern and core 7 also
+  // broadcasts. Cores 6 and 7 of the other instances broadcast and take every response.
+  task remote_phase(string name, int stalled, int delays[NUM_LINKS][2]);
+    tb_tree_fence started[$];
+    longint starved[NUM_LINKS][2];
+    longint stop;
+    drain_tree({"before ", name});
+    set_delays(delays);
+    mark_starved(starved);
+    tb_log::info($sformatf("stall phase %s", name));
+    foreach (tree.envs[i])
+      foreach (tree.envs[i].cores[c]) begin
+        tree.envs[i].cores[c].valid_percent = 100;
+        tree.envs[i].cores[c].ready_percent = c >= 6 || c == PROBE_CORE ? 100 : rng.range(60, 100);
+        if (i == stalled) start_stall(i, c);
+      end
+    stop = tree.cycle + longint'(phase_cycles);
+    while (tree.cycle < stop && !tree.hung()) begin
+      for (int i = 0; i < NUM_INSTANCES; i++) begin
+        int fence_from = i == stalled ? 7 : 6;
+        for (int c = 0; c < fence_from; c++)
+        if (tree.envs[i].cores[c].queue.size() < 2) translate(i, c);
+        for (int c = fence_from; c < NUM_CORES; c++)
+        if (tree.envs[i].cores[c].queue.size() == 0 && rng.percent(i == stalled ? 2 : 5)) begin
+          stall_fence(i, c, rng.percent(90));
+          started.push_back(tree.fences[$]);
+        end
+      end
+      step();
+    end
+    release_all(name, started);
+    check_starved(name, delays, starved);
+  endtask
+
+  function void show_holds(string name, longint first);
+    int shown = 0;
+    foreach (LINK_PARENT[l])
+    for (int d = 0; d < 2; d++)
+    foreach (tree.protocol.hold_cycle[l][d][h])
+    if (tree.protocol.hold_cycle[l][d][h] >= first && shown < 16) begin
+      shown++;
+      tb_log::info($sformatf(
+                   "%s: link %0d %s carried hold %0d in cycle %0d",
+                   name,
+                   l,
+                   d == 1 ? "up" : "down",
+                   tree.protocol.hold_value[l][d][h],
+                   tree.protocol.hold_cycle[l][d][h]
+                   ));
+    end
+  endfunction
+
+  // Every core of the stalled instance holds ready low for longer than the response bound, and
+  // core 7 there broadcasts. The other instances translate and fence locally with every response
+  // taken. A local fence takes effect in its own instance only, so one handshaken a response
+  // bound or more before the stall ends must be answered before it ends.
+  task long_phase(string name, int stalled);
+    tb_tree_fence started[$];
+    tb_tree_fence local_fences[$];
+    longint offered[$];
+    longint stop;
+    longint length = env.response_bound() + longint'(LONG_EXTRA);
+    longint holds_before = tree.protocol.holds_raised;
+    int shown = 0;
+    drain_tree({"before ", name});
+    tb_log::info($sformatf("stall phase %s, %0d cycles", name, length));
+    foreach (tree.envs[i])
+      foreach (tree.envs[i].cores[c]) begin
+        tree.envs[i].cores[c].valid_percent = 100;
+        tree.envs[i].cores[c].ready_percent = i == stalled ? 0 : 100;
+      end
+    stop = tree.cycle + length;
+    while (tree.cycle < stop && !tree.hung()) begin
+      for (int i = 0; i < NUM_INSTANCES; i++) begin
+        int fence_from = i == stalled ? 7 : 6;
+        for (int c = 0; c < fence_from; c++)
+        if (tree.envs[i].cores[c].queue.size() < 2) translate(i, c);
+        for (int c = fence_from; c < NUM_CORES; c++)
+        if (tree.envs[i].cores[c].queue.size() == 0 && tree.envs[i].cores[c].current == null &&
+            rng.percent(
+                2
+            )) begin
+          stall_fence(i, c, i == stalled);
+          if (i == stalled) started.push_back(tree.fences[$]);
+          else begin
+            local_fences.push_back(tree.fences[$]);
+            offered.push_back(tree.cycle);
+          end
+        end
+      end
+      step();
+    end
+    foreach (local_fences[f]) begin
+      tb_item item = local_fences[f].item;
+      longint waited = item.accept_cycle - offered[f];
+      if (item.accept_cycle >= 0 && waited > local_port_wait_max) local_port_wait_max = waited;
+      if (item.accept_cycle >= 0 && waited > 64 && shown < 8) begin
+        shown++;
+        tb_log::info($sformatf(
+                     "%s: %s offered in cycle %0d, handshaken in cycle %0d",
+                     name,
+                     item.name,
+                     offered[f],
+                     item.accept_cycle
+                     ));
+      end
+      if (item.valid_cycle >= 0 && item.valid_cycle < stop &&
+          item.valid_cycle - item.accept_cycle > local_completion_max)
+        local_completion_max = item.valid_cycle - item.accept_cycle;
+      if (item.accept_cycle < 0 || item.accept_cycle > stop - env.response_bound()) continue;
+      if (item.valid_cycle < 0 || item.valid_cycle >= stop)
+        tb_log::error($sformatf(
+                      "%s: %s handshaken in cycle %0d not answered before the stall ended in cycle %0d",
+                      name,
+                      item.name,
+                      item.accept_cycle,
+                      stop
+                      ));
+    end
+    tb_log::info(
+        $sformatf(
+        "%s: %0d restart holds raised on the links", name, tree.protocol.holds_raised - holds_before
+        ));
+    show_holds(name, stop - length);
+    release_all(name, started);
+    started = local_fences;
+    foreach (started[f])
+      if (!started[f].answered)
+        tb_log::error($sformatf("%s: %s never answered", name, started[f].item.name));
+  endtask
+
+  virtual task body();
+    int delays[NUM_LINKS][2];
+    tree.set_memory(1, 12);
+
+    delays = '{'{64, 8}, '{8, 64}, '{40, 40}};
+    origin_phase("origin cores stall, mixed credit delays", delays);
+    delays = '{'{0, 0}, '{0, 0}, '{0, 0}};
+    origin_phase("origin cores stall, no credit delay", delays);
+    delays = '{'{20, 64}, '{0, 0}, '{64, 20}};
+    remote_phase("leaf 3 stalls", 3, delays);
+    delays = '{'{64, 0}, '{40, 40}, '{0, 64}};
+    remote_phase("root stalls", 0, delays);
+    delays = '{'{0, 0}, '{0, 0}, '{0, 0}};
+    remote_phase("middle node stalls", 1, delays);
+    long_phase("leaf 2 holds every response", 2);
+
+    tree.set_rates(100, 100);
+    final_sweep();
+    check_hold_spans("stall");
+    check_one_per_cycle("stall");
+
+    tb_log::measure("bcast_stall_answer_after_release_max", $sformatf("%0d", release_answer_max));
+    tb_log::measure("bcast_stall_local_completion_max_long_stall", $sformatf(
+                    "%0d", local_completion_max));
+    tb_log::measure("bcast_stall_local_port_wait_max_long_stall", $sformatf(
+                    "%0d", local_port_wait_max));
+    tb_log::measure("bcast_stall_origin_last_old_handshake", $sformatf("%0d", origin_old_offset_max
+                    ));
+    tb_log::measure("bcast_stall_remote_last_old_handshake_after_apply", $sformatf(
+                    "%0d", remote_old_offset_max));
+    tb_log::measure("bcast_stall_remote_last_old_handshake_after_ack", $sformatf(
+                    "%0d", remote_old_after_mark_max));
+    tb_log::info($sformatf(
+                 "%0d translations, %0d fences (%0d aimed at held pages), %0d old answers, %0d accepted after their fence's handshake, %0d broadcasts answered to a stalled core, %0d broadcasts handshaken while another instance stalled, %0d requests checked after a release",
+                 sent,
+                 fenced,
+                 aimed_fences,
+                 old_answers,
+                 held_across,
+                 origin_held,
+                 remote_stalled,
+                 release_checked
+                 ));
+    foreach (bcast_forms_seen[f])
+      if (bcast_forms_seen[f] == 0)
+        tb_log::error($sformatf("cover: no broadcast %s was issued", form_name(f)));
+    if (held_across == 0)
+      tb_log::error("cover: no old answer was held across the handshake of its fence");
+    if (origin_held == 0) tb_log::error("cover: no broadcast answer waited on a stalled core");
+    tb_log::info($sformatf(
+                 "lookups of a changed page handshaken 2 to 4 cycles after its context fence at the origin: %0d, up to 8 cycles after the ack or done elsewhere: %0d",
+                 origin_close,
+                 remote_close
+                 ));
+    if (origin_close == 0)
+      tb_log::error("cover: no lookup of a changed page met the take-effect of its context fence");
+    if (remote_close == 0)
+      tb_log::error("cover: no lookup of a changed page followed closely on the ack of its apply");
+    if (remote_stalled == 0)
+      tb_log::error("cover: no broadcast was handshaken while another instance stalled");
+  endtask
+endclass
