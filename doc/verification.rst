@@ -787,6 +787,22 @@ at 32 applies is not reached by this test, and ``bcast_apply_room`` reaches it. 
 1 and 2, with 24 restart holds rising on the links during the broadcast
 streams of seed 1 and no core fence taken inside a hold span.
 
+``bcast_stall`` passes on seeds 1 and 2 (``make test UNIT=dv/tree
+TEST=bcast_stall``) and on seeds 3 and 4 with the same binary. On each seed
+28 to 107 answers from before a change were accepted after the handshake of
+the fence that covers it, and every fence open when the stalls ended was
+answered 482 to 684 cycles later at most. While every core of leaf 2 held
+ready low and the leaf broadcast fences of its own contexts, it raised the
+restart hold 179 to 793 cycles into the stall and kept it until its cores
+took responses again. The local fences of the other three instances then
+waited at their ports for up to 10,452 to 11,162 cycles, the length of the
+stall. The interface allows this, because a translation that fences have
+sent back twice keeps the hold raised until it is answered, and a
+translation behind a held response is not answered. With leaf 2 quiet no
+hold came from it, and the longest wait at a port was 859 to 1,016 cycles,
+under holds raised by the other instances. Every local fence that was
+handshaken was answered within 11 cycles.
+
 A tree run shows up to 10,000 error lines, so that a known issue is matched
 against every error that the run found.
 
@@ -896,6 +912,30 @@ answer on. The model decides which table changes a fence covers.
        its own handshake, the instance must see the broadcast's change once
        it is answered, and at least six local fences must be handshaken
        within two cycles of the apply.
+   * - bcast_stall
+     - Cores 6 and 7 of every instance broadcast fences of all 16 forms,
+       half of them on the page of a translation response that waits on a
+       port, while the other cores translate and core 5 looks up the page of
+       the newest open change. A core under stall holds ready low for 100 to
+       1,500 cycles, toggles it every cycle for 20 to 400 cycles or holds it
+       high for 20 to 300 cycles, in random turns. In two phases the fencing
+       cores stall, with mixed credit delays and with none. In three more
+       every core of one instance stalls while the others broadcast (leaf 3,
+       the root, the middle node), with credit delays of up to 64 cycles.
+       In the last two every core of leaf 2 holds ready low for the response
+       bound plus 1,000 cycles while the other instances translate and fence
+       locally, once with the leaf quiet and once with it broadcasting. A
+       response that shows the tables from before a fence's change must be
+       accepted before the fence's response is valid. It must not be
+       handshaken two or more cycles after a context fence at the origin, or
+       after its instance sent the ack of the apply (the root its first
+       done). Every request open when the stalls end must be answered within
+       the response bound from then, and a local fence handshaken a response
+       bound before the long stall ends must be answered before it ends.
+       Every form must be broadcast, an old answer must be held across its
+       fence's handshake, a broadcast answer must wait on its stalled core,
+       a broadcast must be handshaken while another instance stalls, and
+       every link with a delay of 40 or more must run out of credit.
 
 Requests that meet
 ------------------
@@ -965,8 +1005,10 @@ response against the model and every array write against the fences.
        counts parked fences but does not require one, and no tree test
        meets a floor.
    * - A fence and a response held back by a core
-     - bcast_covered_response
-     - The fence is not answered while the covered response waits.
+     - bcast_covered_response, bcast_stall
+     - The fence is not answered while the covered response waits, and no
+       answer from before a broadcast fence's change is accepted once the
+       fence's response is valid.
    * - A table change and a translation
      - fence_random, bank_storm, bcast_random
      - Either version until a covering fence binds the change.

@@ -71,9 +71,7 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
   longint release_answer_max;
   longint origin_old_offset_max;
   longint remote_old_offset_max;
-  longint remote_old_after_mark_max;
   longint local_completion_max;
-  longint local_port_wait_max;
 
   function new(tb_tree_env tree_env);
     super.new(tree_env);
@@ -90,12 +88,10 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
     watched_until = 0;
     origin_close = 0;
     remote_close = 0;
-    remote_old_after_mark_max = -1000;
     release_answer_max = 0;
     origin_old_offset_max = -1000;
     remote_old_offset_max = -1000;
     local_completion_max = 0;
-    local_port_wait_max = 0;
     foreach (stalling[i, c]) begin
       stalling[i][c] = 1'b0;
       stall_mode[i][c] = MODE_HIGH;
@@ -255,6 +251,8 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
                     name,
                     dkt_dpi_version() - first_version
                     ));
+    else if (dkt_dpi_covers(pack_request(fence.item.req), leaf, dkt_dpi_peek(leaf)) == 0)
+      tb_log::error({"test setup: the model finds the change of ", name, " outside its fence"});
     else begin
       tb_stall_change change = new(fence, dkt_dpi_version(), context_form(form), space, va);
       changes.push_back(change);
@@ -354,8 +352,6 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
       if (!old) continue;
       if (arrival >= 0 && item.accept_cycle - arrival > remote_old_offset_max)
         remote_old_offset_max = item.accept_cycle - arrival;
-      if (mark >= 0 && item.accept_cycle - mark > remote_old_after_mark_max)
-        remote_old_after_mark_max = item.accept_cycle - mark;
       if (mark >= 0 && item.accept_cycle > mark)
         tb_log::error($sformatf(
                       "instance %0d core %0d %s: handshaken in cycle %0d, after the instance sent the %s of %s in cycle %0d, answered from the tables before its change",
@@ -561,36 +557,40 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
     check_starved(name, delays, starved);
   endtask
 
-  function void show_holds(string name, longint first);
+  // hold changes that the stalled instance sent up, the OR of its own and its children's
+  function void show_holds(string name, int stalled, longint first);
+    int link = link_above(stalled);
     int shown = 0;
-    foreach (LINK_PARENT[l])
-    for (int d = 0; d < 2; d++)
-    foreach (tree.protocol.hold_cycle[l][d][h])
-    if (tree.protocol.hold_cycle[l][d][h] >= first && shown < 16) begin
+    if (link < 0) return;
+    foreach (tree.protocol.hold_cycle[link][1][h])
+    if (tree.protocol.hold_cycle[link][1][h] >= first && shown < 16) begin
       shown++;
       tb_log::info($sformatf(
-                   "%s: link %0d %s carried hold %0d in cycle %0d",
+                   "%s: instance %0d sent hold %0d in cycle %0d",
                    name,
-                   l,
-                   d == 1 ? "up" : "down",
-                   tree.protocol.hold_value[l][d][h],
-                   tree.protocol.hold_cycle[l][d][h]
+                   stalled,
+                   tree.protocol.hold_value[link][1][h],
+                   tree.protocol.hold_cycle[link][1][h]
                    ));
     end
   endfunction
 
   // Every core of the stalled instance holds ready low for longer than the response bound, and
-  // core 7 there broadcasts. The other instances translate and fence locally with every response
-  // taken. A local fence takes effect in its own instance only, so one handshaken a response
-  // bound or more before the stall ends must be answered before it ends.
-  task long_phase(string name, int stalled);
+  // core 7 there broadcasts when stalled_fences is set. The other instances translate and fence
+  // locally with every response taken. A local fence takes effect in its own instance only, so
+  // one handshaken a response bound or more before the stall ends must be answered before it
+  // ends. Fences held at the port by the restart hold are counted, not failed, because the hold
+  // lasts until the translations that raised it are answered.
+  task long_phase(string name, string label, int stalled, bit stalled_fences);
     tb_tree_fence started[$];
     tb_tree_fence local_fences[$];
     longint offered[$];
     longint stop;
     longint length = env.response_bound() + longint'(LONG_EXTRA);
     longint holds_before = tree.protocol.holds_raised;
-    int shown = 0;
+    longint longest = 0;
+    longint slowest = 0;
+    int held_to_end = 0;
     drain_tree({"before ", name});
     tb_log::info($sformatf("stall phase %s, %0d cycles", name, length));
     foreach (tree.envs[i])
@@ -604,6 +604,7 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
         int fence_from = i == stalled ? 7 : 6;
         for (int c = 0; c < fence_from; c++)
         if (tree.envs[i].cores[c].queue.size() < 2) translate(i, c);
+        if (i == stalled && !stalled_fences) continue;
         for (int c = fence_from; c < NUM_CORES; c++)
         if (tree.envs[i].cores[c].queue.size() == 0 && tree.envs[i].cores[c].current == null &&
             rng.percent(
@@ -621,21 +622,8 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
     end
     foreach (local_fences[f]) begin
       tb_item item = local_fences[f].item;
-      longint waited = item.accept_cycle - offered[f];
-      if (item.accept_cycle >= 0 && waited > local_port_wait_max) local_port_wait_max = waited;
-      if (item.accept_cycle >= 0 && waited > 64 && shown < 8) begin
-        shown++;
-        tb_log::info($sformatf(
-                     "%s: %s offered in cycle %0d, handshaken in cycle %0d",
-                     name,
-                     item.name,
-                     offered[f],
-                     item.accept_cycle
-                     ));
-      end
-      if (item.valid_cycle >= 0 && item.valid_cycle < stop &&
-          item.valid_cycle - item.accept_cycle > local_completion_max)
-        local_completion_max = item.valid_cycle - item.accept_cycle;
+      if (item.valid_cycle >= 0 && item.valid_cycle - item.accept_cycle > slowest)
+        slowest = item.valid_cycle - item.accept_cycle;
       if (item.accept_cycle < 0 || item.accept_cycle > stop - env.response_bound()) continue;
       if (item.valid_cycle < 0 || item.valid_cycle >= stop)
         tb_log::error($sformatf(
@@ -646,16 +634,33 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
                       stop
                       ));
     end
-    tb_log::info(
-        $sformatf(
-        "%s: %0d restart holds raised on the links", name, tree.protocol.holds_raised - holds_before
-        ));
-    show_holds(name, stop - length);
+    show_holds(name, stalled, stop - length);
     release_all(name, started);
-    started = local_fences;
-    foreach (started[f])
-      if (!started[f].answered)
-        tb_log::error($sformatf("%s: %s never answered", name, started[f].item.name));
+
+    foreach (local_fences[f]) begin
+      tb_item item = local_fences[f].item;
+      if (!local_fences[f].answered) begin
+        tb_log::error($sformatf("%s: %s never answered", name, item.name));
+        continue;
+      end
+      if (item.accept_cycle - offered[f] > longest) longest = item.accept_cycle - offered[f];
+      if (item.accept_cycle >= stop && offered[f] < stop - longint'(LONG_EXTRA)) held_to_end++;
+    end
+    if (slowest > local_completion_max) local_completion_max = slowest;
+    tb_log::info($sformatf(
+                 "%s: %0d restart holds raised on the links, %0d local fences in the other instances, %0d of them offered %0d or more cycles before the stall ended and handshaken only after it, longest wait at the port %0d cycles, slowest answer %0d cycles after its handshake",
+                 name,
+                 tree.protocol.holds_raised - holds_before,
+                 local_fences.size(),
+                 held_to_end,
+                 LONG_EXTRA,
+                 longest,
+                 slowest
+                 ));
+    tb_log::measure($sformatf("bcast_stall_local_port_wait_max_%s", label), $sformatf("%0d", longest
+                    ));
+    tb_log::measure($sformatf("bcast_stall_local_held_to_stall_end_%s", label), $sformatf(
+                    "%0d", held_to_end));
   endtask
 
   virtual task body();
@@ -672,7 +677,8 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
     remote_phase("root stalls", 0, delays);
     delays = '{'{0, 0}, '{0, 0}, '{0, 0}};
     remote_phase("middle node stalls", 1, delays);
-    long_phase("leaf 2 holds every response", 2);
+    long_phase("leaf 2 holds every response and stays quiet", "quiet", 2, 1'b0);
+    long_phase("leaf 2 holds every response and broadcasts", "fencing", 2, 1'b1);
 
     tree.set_rates(100, 100);
     final_sweep();
@@ -682,14 +688,10 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
     tb_log::measure("bcast_stall_answer_after_release_max", $sformatf("%0d", release_answer_max));
     tb_log::measure("bcast_stall_local_completion_max_long_stall", $sformatf(
                     "%0d", local_completion_max));
-    tb_log::measure("bcast_stall_local_port_wait_max_long_stall", $sformatf(
-                    "%0d", local_port_wait_max));
     tb_log::measure("bcast_stall_origin_last_old_handshake", $sformatf("%0d", origin_old_offset_max
                     ));
     tb_log::measure("bcast_stall_remote_last_old_handshake_after_apply", $sformatf(
                     "%0d", remote_old_offset_max));
-    tb_log::measure("bcast_stall_remote_last_old_handshake_after_ack", $sformatf(
-                    "%0d", remote_old_after_mark_max));
     tb_log::info($sformatf(
                  "%0d translations, %0d fences (%0d aimed at held pages), %0d old answers, %0d accepted after their fence's handshake, %0d broadcasts answered to a stalled core, %0d broadcasts handshaken while another instance stalled, %0d requests checked after a release",
                  sent,
