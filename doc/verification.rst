@@ -931,7 +931,9 @@ answer on. The model decides which table changes a fence covers.
        after its instance sent the ack of the apply (the root its first
        done). Every request open when the stalls end must be answered within
        the response bound from then, and a local fence handshaken a response
-       bound before the long stall ends must be answered before it ends.
+       bound before the long stall ends must be answered before it ends. The
+       quiet leaf, in which no fence takes effect, must not raise the
+       restart hold.
        Every form must be broadcast, an old answer must be held across its
        fence's handshake, a broadcast answer must wait on its stalled core,
        a broadcast must be handshaken while another instance stalls, and

@@ -635,6 +635,26 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
                       ));
     end
     show_holds(name, stalled, stop - length);
+
+    // No fence takes effect in a quiet stalled leaf, so nothing there is restarted or looked up
+    // again, and it has no children whose hold it could pass on.
+    if (!stalled_fences && link_above(stalled) >= 0 && CHILD_PRESENT[stalled] == '0)
+      foreach (tree.protocol.hold_cycle[link_above(
+          stalled
+      )][1][h])
+        if (tree.protocol.hold_cycle[link_above(
+                stalled
+            )][1][h] >= stop - length && tree.protocol.hold_value[link_above(
+                stalled
+            )][1][h])
+          tb_log::error($sformatf(
+                        "%s: instance %0d raised the restart hold in cycle %0d with no fence taking effect in it",
+                        name,
+                        stalled,
+                        tree.protocol.hold_cycle[link_above(
+                            stalled
+                        )][1][h]
+                        ));
     release_all(name, started);
 
     foreach (local_fences[f]) begin
