@@ -260,14 +260,14 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
   endfunction
 
   // checks on answers from before a change
-  // cycles in which the instance must have applied the fence: below the root its ack, at the
-  // root its first done
   function tb_bcast link_fence(tb_tree_fence fence);
     foreach (tree.protocol.fences[f])
     if (tree.protocol.fences[f].item == fence.item) return tree.protocol.fences[f];
     return null;
   endfunction
 
+  // the cycle by which the instance has applied the fence, below the root its ack and at the
+  // root its first done
   function longint applied_by(tb_bcast seen, int node);
     longint first = -1;
     if (node != ROOT_INSTANCE) return seen.ack_cycle[link_above(node)];
