@@ -657,7 +657,11 @@ Restart hold
    been looked up again RESTART_LIMIT times because fences that reach it made
    its result stale, and has not been answered. After a walk at the limit
    ends, the hold stays raised until every translation that its result
-   reached has been answered, so it rises once for such a miss. In the
+   reached has been answered, so it rises once for such a miss. A
+   translation counts as answered here when its response has been accepted,
+   so a core that holds ``core_resp_ready_i`` low with such a response on its
+   port keeps the hold raised, and the core fences of every instance wait at
+   their ports until it accepts the response. In the
    instance that raised the hold it takes effect in the cycle after the
    restart or the handshake of the L2 lookup that reached the limit. In the
    other instances it takes effect within 4 cycles per link hop plus the time
