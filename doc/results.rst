@@ -223,18 +223,84 @@ Gate-level check
 ----------------
 
 ``make gate`` checks the netlist of the reduced sizes, which it synthesizes
-with ``syn/config.mk`` and simulates with the ASAP7 TT cell models of the PDK
-and the RAM macro models of ``syn/fakeram_models.sv``. The reset check starts
-the Icarus simulation with every flop, RAM word, the reset and the data inputs
-unknown, holds reset for 8 cycles and then checks every valid, ready and
-credit output in each of the next 64 cycles. The op field of each core request
-is driven, because ``core_req_ready_o`` selects on it between the grant of the
-fence unit and the skid register. The README figures come from the steps of
-``make gate``, run one at a time.
+with ``syn/config.mk``. The combinational cells are simulated with the ASAP7
+TT models of the PDK and the RAM macros with ``syn/fakeram_models.sv``. The
+flops are simulated with the PDK's models in Icarus and with models of the
+block's own in Verilator. The smoke of ``dv/tb`` runs on the RTL and on the
+netlist at the reduced sizes, and the reset check runs on the netlist in
+Icarus.
+
+Flop models
+~~~~~~~~~~~
+
+Verilator 5.052 turns the sequential UDP tables of the PDK's flop models into
+blocking assignments, so a flop can take the value that its driving flop takes
+on the same edge. In Verilator, a chain of three DFFHQx4 instantiated from its
+last stage to its first moves a new input two stages on one edge with the
+PDK's model, and one stage with the model below. On the netlist, the first PTE read of the second smoke request went out one
+cycle late to a wrong address, while Icarus on the same netlist and the RTL
+both issue it in cycle 27. The Verilator build of the netlist therefore takes
+its flops from ``dv/gate/seq_cells.sv``, which models the nine flops of the
+PDK's SEQ file (the rising and falling edge flops with Q or QN outputs, and
+DFFASRHQNx1) as ``always_ff`` blocks with nonblocking updates, under the names
+and ports of the cells. Latches, clock gates and scan flops have no model.
+
+DFFASRHQNx1 has active-low RESETN and SETN, and SETN wins while both are low.
+Releasing SETN while RESETN is still low resets the PDK cell, which a flop
+with asynchronous events on the falls of RESETN and SETN would miss, so the
+model takes its reset event from the rise of ``SETN & ~RESETN``. After a
+release the cell holds its value until the next clock edge.
+
+At each run, ``make gate`` lists the cells of the netlist whose PDK model
+holds a sequential UDP, prints each with its instance count, and fails before
+the netlist build if one of them has no model in ``dv/gate/seq_cells.sv``.
+
+Flop comparison
+~~~~~~~~~~~~~~~
+
+Before the smoke, ``dv/gate/tb_gate_cells.sv`` runs every model of
+``dv/gate/seq_cells.sv`` beside the PDK's model of the same cell in Icarus,
+the PDK's copy renamed, on the same clock and random data. A cell passes
+after 100,000 cycles with both outputs known, and fails on the first
+comparison where the outputs differ or where they are still unknown after 100
+cycles. On DFFASRHQNx1 the bench also asserts and releases RESETN and SETN at
+random, each low for about a fifth of the time, so that set over reset, a
+release while the other input is held and a clock edge during either are all
+reached.
+
+The models have no delays, and an input that changes in the same time step as
+a clock edge is a race that either model may resolve either way. The bench
+therefore changes an input only 1, 2 or 3 ps before or after a clock edge or
+in the middle of a phase, and never two inputs in one time step. The outputs
+are compared before every change and every edge. Icarus 13 is needed, because
+Icarus 12 leaves the outputs of the PDK's flop models unknown, and the bench
+then fails every cell.
+
+A DFFASRHQNx1 model with asynchronous events on the falls of RESETN and SETN
+failed in cycle 5, when SETN was released with RESETN low, and a model with
+reset over set failed in cycle 3. Neither is the model in the repository.
+
+Reset check
+~~~~~~~~~~~
+
+The reset check starts the Icarus simulation with every flop, RAM word, the
+reset and the data inputs unknown, holds reset for 8 cycles and then checks
+every valid, ready and credit output in each of the next 64 cycles. The op
+field of each core request is driven, because ``core_req_ready_o`` selects on
+it between the grant of the fence unit and the skid register. It runs on the
+PDK's flop models.
 
 A run with the op left unknown as well failed on ``core_req_ready_o`` alone,
 which shows that the check sees an unknown output. That run was made at the
 earlier reduced sizes with 4 VMID and 8 context entries.
+
+Results
+~~~~~~~
+
+RESULTS_PLACEHOLDER
+
+The routed netlist of a unit has not been simulated, and whether it could be
+was not tried.
 
 Layout
 ------

@@ -13,3 +13,6 @@ lint_off -file "*/netlist/blocks/*"
 // blocks look like combinational loops.
 lint_off -rule UNOPTFLAT -file "*/netlist/*"
 lint_off -rule UNOPTFLAT -file "*/verilog/stdcell/*"
+
+// The flop models take the names of the PDK cells and are kept in one file.
+lint_off -rule DECLFILENAME -file "*/seq_cells.sv"
