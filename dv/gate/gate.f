@@ -1,5 +1,6 @@
 +define+DKT_SMALL
 rtl/dkt_pkg.sv
+rtl/l2/dkt_l2_pkg.sv
 dv/tb/tb_lint.vlt
 dv/gate/gate.vlt
 --output-split-cfuncs 3000

@@ -16,3 +16,6 @@ lint_off -rule UNOPTFLAT -file "*/verilog/stdcell/*"
 
 // The flop models take the names of the PDK cells and are kept in one file.
 lint_off -rule DECLFILENAME -file "*/seq_cells.sv"
+
+// The netlist build reads the L2 package only for the types and functions of the testbench.
+lint_off -rule UNUSEDPARAM -file "*/dkt_l2_pkg.sv"
