@@ -237,13 +237,15 @@ Verilator 5.052 turns the sequential UDP tables of the PDK's flop models into
 blocking assignments, so a flop can take the value that its driving flop takes
 on the same edge. In Verilator, a chain of three DFFHQx4 instantiated from its
 last stage to its first moves a new input two stages on one edge with the
-PDK's model, and one stage with the model below. On the netlist, the first PTE read of the second smoke request went out one
-cycle late to a wrong address, while Icarus on the same netlist and the RTL
-both issue it in cycle 27. The Verilator build of the netlist therefore takes
-its flops from ``dv/gate/seq_cells.sv``, which models the nine flops of the
-PDK's SEQ file (the rising and falling edge flops with Q or QN outputs, and
-DFFASRHQNx1) as ``always_ff`` blocks with nonblocking updates, under the names
-and ports of the cells. Latches, clock gates and scan flops have no model.
+PDK's model, and one stage with the model below. On an earlier netlist built
+with the PDK's flops, the first PTE read of the second smoke request went out
+one cycle late to a wrong address, while Icarus on the same netlist and the
+RTL both issue it in cycle 27. The Verilator build of the netlist therefore
+takes its flops from ``dv/gate/seq_cells.sv``, which models the nine flops of
+the PDK's SEQ file (the rising and falling edge flops with Q or QN outputs,
+and DFFASRHQNx1) as ``always_ff`` blocks with nonblocking updates, under the
+names and ports of the cells. Latches, clock gates and scan flops have no
+model.
 
 DFFASRHQNx1 has active-low RESETN and SETN, and SETN wins while both are low.
 Releasing SETN while RESETN is still low resets the PDK cell, which a flop
@@ -297,7 +299,41 @@ earlier reduced sizes with 4 VMID and 8 context entries.
 Results
 ~~~~~~~
 
-RESULTS_PLACEHOLDER
+The README figures come from one whole run of ``make gate`` on commit
+7900680, with ``JOBS=2`` on a machine shared with a synthesis and two layout
+runs. The netlist of that run instantiates two sequential cells, DFFHQx4
+(24,537) and DFFASRHQNx1 (11,849), and both have a model of the block's own.
+The smoke on the netlist gives the figures of the RTL (12 responses, 1,001
+cycles, 98 memory reads). The time and the largest process of each step, as
+``scripts/gate`` prints them, are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Largest process
+   * - Comparison of the 9 flop models with the PDK's (Icarus)
+     - 100 s
+     - 0.01 GB
+   * - ``dv/tb`` build at the reduced sizes on the RTL
+     - 223 s
+     - 0.3 GB
+   * - Smoke on the RTL
+     - under 1 s
+     - 0.02 GB
+   * - Synthesis of the reduced sizes
+     - 396 s
+     - 1.1 GB
+   * - ``dv/tb`` build on the netlist, 18 blocks
+     - 768 s
+     - 1.0 GB
+   * - Smoke on the netlist
+     - 1 s
+     - 0.03 GB
+   * - Reset check (Icarus build and run)
+     - 58 s
+     - 3.5 GB
 
 The routed netlist of a unit has not been simulated, and whether it could be
 was not tried.
