@@ -79,8 +79,10 @@ own folder below ``BUILD_DIR``, and fail at once when ``FLOW_HOME`` is unset.
 ``make pnr`` lays out the units that ``PNR_UNITS`` names, all of them by
 default, at the reduced sizes (``DKT_UNIT`` names the module), times each
 routed unit at both corners with ``syn/pnr_sta.tcl``, and runs
-``scripts/pnr_report`` on it. ``make gate`` synthesizes the reduced sizes,
-runs the ``dv/tb`` smoke on the RTL and on the netlist, which
+``scripts/pnr_report`` on it. ``make gate`` compares the flop models of
+``dv/gate/seq_cells.sv`` with the PDK's in Icarus Verilog, synthesizes the
+reduced sizes, checks that every flop of the netlist has a model, runs the
+``dv/tb`` smoke on the RTL and on the netlist, which
 ``dv/gate/split_netlist`` cuts into blocks that Verilator builds as libraries,
 and runs the reset check of ``dv/gate/tb_gate_reset.sv`` in Icarus Verilog.
 ``make model`` generates each model of ``dv/rumur`` with rumur, compiles it

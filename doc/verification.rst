@@ -1820,8 +1820,8 @@ property was not reached.
 Not yet run
 -----------
 
-``make pnr`` has laid out two of the fourteen units, and ``make gate`` has
-not yet given the smoke run on the synthesized netlist. ``make coverage``
+``make pnr`` has not yet laid out every unit on one commit (see the README).
+``make coverage``
 leaves out the lines of ``dv/tb`` and ``dv/unit/walk`` that its run list does
 not name.
 
