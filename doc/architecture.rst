@@ -268,11 +268,13 @@ enable of a way RAM is that way's own write, since the other ways are idle
 in a write cycle.
 
 A context switch adds the resolve, which answers three cycles after its
-handshake when no eviction is needed. Each L1 entry records the V bit of the
-current-context register it was filled under, and rebinding a register drops
-the non-global entries of that V (its global ones too when the VMID changes),
-so the array only ever holds entries of the slice's two current contexts and
-kills and probes are decoded per register rather than per entry.
+handshake when no eviction is needed. A context eviction adds two cycles and a
+VMID eviction three, and each can wait for the fence pipeline as described
+under Fence pipeline. Each L1 entry records the V bit of the current-context
+register it was filled under, and rebinding a register drops the non-global
+entries of that V (its global ones too when the VMID changes), so the array
+only ever holds entries of the slice's two current contexts and kills and
+probes are decoded per register rather than per entry.
 
 The page of a request is ``rs1[49:12]`` in every translation mode, the bits
 that name the page of a VA fence, so a high-half virtual address keeps its
@@ -332,6 +334,15 @@ The next fence on that register advances it. A split note of t+2 still counts
 in t+2. The floor check and the valid bit of the kill reduce the candidates
 built from registers, and the one entry that the note can add is selected by
 its index and joined after the reduction.
+
+A context eviction also passes through the second stage, in a cycle in which
+no fence is in the first stage, so fences keep their timing. When a fence
+holds the first stage while the resolve has its victim, dkt_ctx raises
+``evict_pending`` for one cycle and dkt_sdn grants no fence in that cycle,
+which leaves the first stage empty in the next. An eviction therefore waits
+at most two cycles for the second stage, whatever the fence traffic. Because
+``evict_pending`` is never high in two cycles in a row, fences still get at
+least every other cycle.
 
 Miss path
 ---------

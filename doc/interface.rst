@@ -633,6 +633,9 @@ taken, applies of broadcast fences and their acks go on regardless.
      - Applies to
    * - The restart hold is low
      - every core fence
+   * - No context eviction waits for the fence pipeline, which withholds
+       the grant for one cycle and never in two cycles in a row
+     - every fence, the retry and the applies from the tree included
    * - A broadcast tag is free (16 per instance)
      - fences with ``broadcast`` set
    * - Fewer than 16 applied fences wait for their completion, counting the
@@ -734,7 +737,9 @@ order.
        walks.
    * - A context eviction and a fence
      - An eviction uses the second fence stage only in a cycle in which no
-       fence is in the first, so the fence keeps its two-cycle timing.
+       fence is in the first, so a handshaken fence keeps its two-cycle
+       timing. A fence offered while an eviction waits can see ready low for
+       one cycle (see Fence admission).
    * - Reads of different AXI ids
      - Data may return in any order. Each id has at most one read
        outstanding.

@@ -121,6 +121,7 @@ module dkt_top
   fence_cmd_t                                      cmd;
   logic                                            cmd_status_valid;
   logic                                            cmd_blocked;
+  logic                                            evict_pending;
   ctx_kill_t     [  KILL_COPIES-1:0]               kill;
   va_probe_t     [  KILL_COPIES-1:0]               va_probe;
   gpa_probe_t                                      gpa_probe;
@@ -204,6 +205,7 @@ module dkt_top
     .fence_i             (cmd),
     .fence_status_valid_o(cmd_status_valid),
     .fence_blocked_o     (cmd_blocked),
+    .evict_pending_o     (evict_pending),
     .kill_o              (kill),
     .va_probe_o          (va_probe),
     .gpa_probe_o         (gpa_probe),
@@ -391,6 +393,7 @@ module dkt_top
     .cmd_o             (cmd),
     .cmd_status_valid_i(cmd_status_valid),
     .cmd_blocked_i     (cmd_blocked),
+    .evict_pending_i   (evict_pending),
     .va_probe_valid_i  (va_probe[KILL_TO_L2].valid),
     .gpa_probe_valid_i (gpa_probe.valid),
     .l2_probe_ready_i  (l2_probe_ready),

@@ -40,6 +40,7 @@ module dkt_ctx
   input  fence_cmd_t                   fence_i,
   output logic                         fence_status_valid_o,
   output logic                         fence_blocked_o,
+  output logic                         evict_pending_o,
   output ctx_kill_t  [KILL_COPIES-1:0] kill_o,
   output va_probe_t  [KILL_COPIES-1:0] va_probe_o,
   output gpa_probe_t                   gpa_probe_o,
@@ -182,7 +183,8 @@ module dkt_ctx
     .evict_o          (evict),
     .evict_applied_i  (evict_applied),
     .evict_blocked_i  (evict_blocked),
-    .evict_wait_o     (evict_wait)
+    .evict_wait_o     (evict_wait),
+    .evict_pending_o  (evict_pending_o)
   );
 
   // table storage

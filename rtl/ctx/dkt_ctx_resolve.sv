@@ -33,7 +33,8 @@ module dkt_ctx_resolve
   output evict_req_t evict_o,
   input  logic       evict_applied_i,
   input  logic       evict_blocked_i,
-  output logic       evict_wait_o
+  output logic       evict_wait_o,
+  output logic       evict_pending_o
 );
 
   // arbitration
@@ -92,6 +93,8 @@ module dkt_ctx_resolve
   logic ctx_victim_found;
   logic vmid_evict_issue;
   logic ctx_evict_issue;
+  logic evict_stalled;
+  logic evict_pending_q;
 
   // Only the index of each selection is used.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -263,6 +266,22 @@ module dkt_ctx_resolve
   assign evict_wait_o = (state_q == RES_VMID_EVICT && !vmid_victim_found)
                      || (state_q == RES_CTX_EVICT && !ctx_victim_found);
 
+  // A fence in the first stage keeps a chosen victim out, so dkt_sdn is asked
+  // to grant nothing for one cycle. The request lasts one cycle because the
+  // withheld grant leaves the first stage empty in the cycle after it.
+  assign evict_stalled = !op_slot_free_i && ((state_q == RES_VMID_EVICT && vmid_victim_found)
+                                          || (state_q == RES_CTX_EVICT && ctx_victim_found));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_pending_q <= 1'b0;
+    end else begin
+      evict_pending_q <= evict_stalled && !evict_pending_q;
+    end
+  end
+
+  assign evict_pending_o = evict_pending_q;
+
   // resolve sequence
   assign write_vmid_key = vmid_key_of(key_q.virt, key_q.vs_atp, key_q.g_atp);
   assign write_ctx_key = ctx_raw_key_of(key_q.virt, key_q.vs_atp, key_q.g_atp);
@@ -418,6 +437,8 @@ module dkt_ctx_resolve
   `DKT_ASSERT(VmidEvictOnlyWhenFull, !(evict_o.valid && evict_o.vmid) || !vmid_free)
   `DKT_ASSERT(CtxEvictOnlyWhenFull, !(evict_o.valid && !evict_o.vmid) || !ctx_free)
   `DKT_ASSERT(EvictOnFreeSlot, !evict_o.valid || op_slot_free_i)
+  `DKT_ASSERT(SlotFreeAfterPending, !$past(evict_pending_q) || op_slot_free_i)
+  `DKT_ASSERT(StallBounded, !evict_stalled || !$past(evict_stalled) || !$past(evict_stalled, 2))
   `DKT_ASSERT(EvictOutcomeOnlyWhenWaiting,
               !(evict_applied_i || evict_blocked_i) || state_q inside {RES_VMID_WAIT, RES_CTX_WAIT})
   `DKT_ASSERT(

@@ -21,6 +21,7 @@ module dkt_sdn
   output fence_cmd_t cmd_o,
   input  logic       cmd_status_valid_i,
   input  logic       cmd_blocked_i,
+  input  logic       evict_pending_i,
   input  logic       va_probe_valid_i,
   input  logic       gpa_probe_valid_i,
 
@@ -162,7 +163,7 @@ module dkt_sdn
     for (int source = 0; source < FENCE_SOURCES; source++) begin
       eligible[source] = source_valid[source]
           && (source == RETRY_SOURCE || park_room)
-          && drain_room
+          && drain_room && !evict_pending_i
           && (!needs_l2_probe(source_fence[source]) || l2_room) &&
           (!needs_g_probe(source_fence[source]) || g_room);
     end
@@ -398,6 +399,7 @@ module dkt_sdn
   `DKT_ASSERT(OneProbeKind, !(va_probe_valid_i && gpa_probe_valid_i))
   `DKT_ASSERT(OneGrant, $onehot0(grant))
   `DKT_ASSERT(HeldCoresNotGranted, !hold || grant[NUM_CORES-1:0] == '0)
+  `DKT_ASSERT(NoGrantForEviction, !evict_pending_i || !grant_found)
   `DKT_ASSERT(LocalDoneNotPending,
               !local_report || !done_pending_q[report_owner.core][report_owner.id])
   `DKT_ASSERT(AnswerNotPending, !answer || !done_pending_q[answer_core][answer_id])

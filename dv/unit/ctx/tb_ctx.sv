@@ -7,6 +7,9 @@ module tb_ctx;
   localparam longint WATCHDOG_CYCLES = 400000;
   localparam longint RESOLVE_BOUND = 4000;
   localparam longint RESOLVE_LATENCY = 3;
+  localparam longint VMID_EVICT_LATENCY = 3;
+  localparam longint CTX_EVICT_LATENCY = 2;
+  localparam longint EVICT_STALL_MAX = 2;
   localparam longint SWEEP_LATENCY = longint'(SCRUB_LATENCY);
   localparam int NUM_REF = NUM_CUR_REFS + NUM_SLOTS + PENDING_DEPTH + NUM_WALKERS;
   localparam int L2_SET_W = $clog2(L2_SETS);
@@ -87,6 +90,7 @@ module tb_ctx;
   fence_cmd_t fence;
   logic fence_status_valid;
   logic fence_blocked;
+  logic evict_pending;
   ctx_kill_t [KILL_COPIES-1:0] kill_copies;
   va_probe_t [KILL_COPIES-1:0] probe_copies;
   ctx_kill_t kill;
@@ -131,6 +135,7 @@ module tb_ctx;
     .fence_i             (fence),
     .fence_status_valid_o(fence_status_valid),
     .fence_blocked_o     (fence_blocked),
+    .evict_pending_o     (evict_pending),
     .kill_o              (kill_copies),
     .va_probe_o          (probe_copies),
     .gpa_probe_o         (gpa_probe),
@@ -214,6 +219,8 @@ module tb_ctx;
   slice_state_e slice_state[NUM_CORES];
   ctx_key_t slice_key[NUM_CORES];
   longint slice_done_cycle[NUM_CORES];
+  int slice_evictions[NUM_CORES];
+  longint slice_evict_time[NUM_CORES];
   ctx_bind_t slice_bind[NUM_CORES];
   ctx_ref_t refs[NUM_REF];
   ctx_ref_t refs_prev[NUM_REF];
@@ -227,6 +234,7 @@ module tb_ctx;
   int next_split;
   fence_cmd_t next_fence;
   logic next_fence_valid;
+  logic pending_before;
   l2_fill_note_t next_l2_note_value;
   g_fill_note_t next_g_note_value;
   split_note_t next_split_value;
@@ -241,6 +249,7 @@ module tb_ctx;
   int stat_sweeps;
   int exact_latency_checks;
   int evict_blocked_count;
+  int stat_withheld;
 
   // scrub monitor
   logic scrub_active;
@@ -374,6 +383,7 @@ module tb_ctx;
     next_g_note = 0;
     next_split = 0;
     next_fence_valid = 1'b0;
+    pending_before = 1'b0;
   endtask
 
   // reference agent
@@ -532,10 +542,14 @@ module tb_ctx;
     g_note = next_g_note != 0 ? next_g_note_value : g_fill_note_t'($bits(g_fill_note_t)'($urandom));
     split_valid = next_split != 0;
     split = next_split != 0 ? next_split_value : split_note_t'($bits(split_note_t)'($urandom));
-    fence_valid = next_fence_valid;
-    fence = next_fence_valid ? next_fence :
+    // the fence unit grants nothing in a cycle with an eviction request, so
+    // the fence it would have taken comes a cycle later
+    fence_valid = next_fence_valid && !pending_before;
+    if (next_fence_valid && pending_before) stat_withheld++;
+    pending_before = evict_pending;
+    fence = fence_valid ? next_fence :
         fence_cmd_t'($bits(fence_cmd_t)'({$urandom, $urandom, $urandom}));
-    if (!next_fence_valid) fence.kind = fence_kind_e'($urandom_range(0, 4));
+    if (!fence_valid) fence.kind = fence_kind_e'($urandom_range(0, 4));
     for (int b = 0; b < L2_BANKS; b++) begin
       l2_scrub_ready[b] = ready_mode == READY_HIGH ||
           (ready_mode == READY_RANDOM && $urandom_range(0, 3) != 0);
@@ -545,7 +559,7 @@ module tb_ctx;
     next_l2_note = 0;
     next_g_note = 0;
     next_split = 0;
-    next_fence_valid = 1'b0;
+    next_fence_valid = next_fence_valid && !fence_valid;
   endtask
 
   // expected context state
@@ -679,6 +693,9 @@ module tb_ctx;
     end
     slice_state[slice] = SLICE_IDLE;
     slice_done_cycle[slice] = cycle - head.accepted;
+    slice_evictions[slice] = int'(head.evicted_vmid >= 0) + int'(head.evicted_ctx >= 0);
+    slice_evict_time[slice] = RESOLVE_LATENCY + (head.evicted_vmid >= 0 ? VMID_EVICT_LATENCY : 0)
+        + (head.evicted_ctx >= 0 ? CTX_EVICT_LATENCY : 0);
     slice_bind[slice] = resolve_bind;
     cur_pending[slice] = 1'b1;
     cur_pending_bind[slice] = resolve_bind;
@@ -1962,6 +1979,58 @@ module tb_ctx;
     if (stat_vmid_evictions < 4 || stat_ctx_evictions < 4) fail("an eviction did not complete");
   endtask
 
+  // The fence unit takes a fence in every cycle it may, each matching no
+  // entry, while most resolves need a victim. An eviction may wait for the
+  // first stage at most two cycles.
+  task automatic test_evict_fence_stream();
+    fence_cmd_t idle_fence;
+    int evictions;
+    int delayed;
+    longint stalls;
+    pool_vms = 45;
+    pool_spaces = 12;
+    ref_churn = 0;
+    idle_fence = '0;
+    idle_fence.kind = FENCE_CTX_EPOCH;
+    idle_fence.virt = 1'b1;
+    idle_fence.vmid = VMID_W'(1000);
+    idle_fence.asid = ASID_W'(7);
+    evictions = 0;
+    delayed = 0;
+    for (int round = 0; round < 1500; round++) begin
+      int s;
+      longint waited;
+      s = $urandom_range(0, NUM_CORES - 1);
+      request_resolve(s, random_pool_key());
+      waited = 0;
+      while (slice_state[s] != SLICE_IDLE && waited < RESOLVE_BOUND) begin
+        next_fence = idle_fence;
+        next_fence_valid = 1'b1;
+        step();
+        waited++;
+      end
+      if (slice_state[s] != SLICE_IDLE) begin
+        fail("resolve behind a fence stream did not finish");
+        return;
+      end
+      stalls = slice_done_cycle[s] - slice_evict_time[s];
+      if (stalls < 0 || stalls > EVICT_STALL_MAX * slice_evictions[s]) begin
+        fail($sformatf(
+             "resolve with %0d evictions took %0d cycles, at most %0d allowed",
+             slice_evictions[s],
+             slice_done_cycle[s],
+             slice_evict_time[s] + EVICT_STALL_MAX * slice_evictions[s]
+             ));
+      end
+      evictions += slice_evictions[s];
+      if (stalls > 0) delayed++;
+    end
+    $display("fence stream: %0d evictions, %0d resolves delayed, %0d fences withheld", evictions,
+             delayed, stat_withheld);
+    if (stat_vmid_evictions == 0 || stat_ctx_evictions == 0) fail("evictions not exercised");
+    if (delayed == 0 || stat_withheld == 0) fail("no eviction waited for a fence");
+  endtask
+
   task automatic test_scrub();
     pool_vms = 4;
     pool_spaces = 4;
@@ -2010,6 +2079,7 @@ module tb_ctx;
       "reset_traffic": test_reset_traffic();
       "scrub": test_scrub();
       "evict_blocked": test_evict_blocked();
+      "evict_fence_stream": test_evict_fence_stream();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     run(10);

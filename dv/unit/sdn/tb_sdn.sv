@@ -30,6 +30,7 @@ module tb_sdn;
     int min_local;
     int min_broadcasts;
     int min_blocked;
+    int evict_per_mille;
   } knobs_t;
 
   logic clk;
@@ -57,6 +58,7 @@ module tb_sdn;
   fence_cmd_t [INSTANCES-1:0] cmd;
   logic [INSTANCES-1:0] cmd_status_valid;
   logic [INSTANCES-1:0] cmd_blocked;
+  logic [INSTANCES-1:0] evict_pending;
   logic [INSTANCES-1:0] va_probe_valid;
   logic [INSTANCES-1:0] gpa_probe_valid;
   logic [INSTANCES-1:0] l2_probe_ready;
@@ -93,6 +95,7 @@ module tb_sdn;
       .cmd_o             (cmd[inst]),
       .cmd_status_valid_i(cmd_status_valid[inst]),
       .cmd_blocked_i     (cmd_blocked[inst]),
+      .evict_pending_i   (evict_pending[inst]),
       .va_probe_valid_i  (va_probe_valid[inst]),
       .gpa_probe_valid_i (gpa_probe_valid[inst]),
       .l2_probe_ready_i  (l2_probe_ready[inst]),
@@ -264,6 +267,9 @@ module tb_sdn;
   // hold
   int hold_since[INSTANCES];
 
+  // eviction requests of the context tables
+  bit pending_before[INSTANCES];
+
   // counters
   int count_local;
   int count_broadcast;
@@ -272,6 +278,8 @@ module tb_sdn;
   int count_hold_refusals;
   int worst_broadcast;
   int count_done;
+  int count_withheld;
+  int count_after_withheld;
 
   function automatic bit instance_live(int inst);
     return inst < knobs.instances;
@@ -340,6 +348,7 @@ module tb_sdn;
       link_acks[inst] = 0;
       link_requests[inst] = 0;
       hold_since[inst] = -1;
+      pending_before[inst] = 1'b0;
     end
     root_order.delete();
   endtask
@@ -349,6 +358,7 @@ module tb_sdn;
     fence = '0;
     cmd_status_valid = '0;
     cmd_blocked = '0;
+    evict_pending = '0;
     va_probe_valid = '0;
     gpa_probe_valid = '0;
     l2_probe_ready = '0;
@@ -455,6 +465,7 @@ module tb_sdn;
 
     for (int inst = 0; inst < knobs.instances; inst++) begin
       // context table answers the command of the previous cycle
+      evict_pending[inst] = chance(knobs.evict_per_mille);
       status_now[inst] = last_cmd_valid[inst];
       cmd_status_valid[inst] = last_cmd_valid[inst];
       cmd_blocked[inst] = 1'b0;
@@ -658,6 +669,22 @@ module tb_sdn;
           count_hold_refusals++;
         end
       end
+    end
+
+    // An eviction request withholds the grant of its cycle, so no command
+    // follows it, and only that cycle is lost.
+    for (int inst = 0; inst < knobs.instances; inst++) begin
+      if (evict_pending[inst] && handshake_serial[inst] >= 0) begin
+        fail($sformatf("fence granted in %0d beside an eviction request", inst));
+      end
+      if (pending_before[inst] && cmd_valid[inst]) begin
+        fail($sformatf("command in %0d in the cycle after an eviction request", inst));
+      end
+      if (evict_pending[inst] && fence_valid[inst] != '0) count_withheld++;
+      if (pending_before[inst] && !evict_pending[inst] && handshake_serial[inst] >= 0) begin
+        count_after_withheld++;
+      end
+      pending_before[inst] = evict_pending[inst];
     end
 
     for (int inst = 0; inst < knobs.instances; inst++) begin
@@ -881,7 +908,8 @@ module tb_sdn;
         cores: NUM_CORES,
         min_local: 50,
         min_broadcasts: 100,
-        min_blocked: 1
+        min_blocked: 1,
+        evict_per_mille: 0
     };
     case (test_name)
       "decode_kinds": begin
@@ -954,6 +982,12 @@ module tb_sdn;
         knobs.hold_max = 600;
         knobs.fence_per_mille = 80;
         knobs.traffic_cycles = 8000;
+      end
+      "evict_withhold": begin
+        knobs.evict_per_mille = 300;
+        knobs.fence_per_mille = 80;
+        knobs.block_per_mille = 100;
+        knobs.min_blocked = 20;
       end
       "relookup": knobs.instances = 1;
       "reset_mid": begin
@@ -1155,6 +1189,8 @@ module tb_sdn;
     count_resets = 0;
     count_hold_refusals = 0;
     count_done = 0;
+    count_withheld = 0;
+    count_after_withheld = 0;
     worst_broadcast = 0;
     foreach (last_handshake[inst]) last_handshake[inst] = -1;
     rst_n = 1'b1;
@@ -1232,6 +1268,8 @@ module tb_sdn;
     require("blocked commands", count_blocked, knobs.min_blocked);
     require("resets", count_resets, knobs.reset_period != 0 ? 3 : 1);
     require("hold refusals", count_hold_refusals, knobs.hold_per_mille != 0 ? 1 : 0);
+    require("withheld grants", count_withheld, knobs.evict_per_mille != 0 ? 100 : 0);
+    require("grants after one", count_after_withheld, knobs.evict_per_mille != 0 ? 100 : 0);
     $display("  %-22s %0d", "worst broadcast", worst_broadcast);
 
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
