@@ -89,7 +89,8 @@ Context resolve (dkt_l1 to dkt_ctx)
    when V is low, ASID and root PPN zero when the VS stage is bare). dkt_ctx
    takes at most one resolve per cycle and answers with a ``resolve_done``
    pulse for that slice together with ``resolve_bind`` (VMID and context
-   index). A slice has at most one resolve outstanding. The key includes the
+   index). ``resolve_ready`` stays low in the first cycle after reset. A
+   slice has at most one resolve outstanding. The key includes the
    root PPNs, so two harts with the same ASID and different page tables get
    different contexts. The VMID entry is keyed by V, hgatp and whether the VS
    stage is bare, so a guest context with a bare VS stage never shares a VMID

@@ -38,6 +38,7 @@ module dkt_ctx_resolve
 );
 
   // arbitration
+  logic alive_q;
   logic [NUM_CORES-1:0] grant;
   logic [CORE_W-1:0] grant_idx;
   logic grant_found;
@@ -125,9 +126,17 @@ module dkt_ctx_resolve
     .found_o  (grant_found)
   );
 
-  assign accept = !search_valid_q || search_advance;
+  assign accept = alive_q && (!search_valid_q || search_advance);
   assign take = grant_found && accept;
-  assign resolve_ready_o = rst_ni && accept ? grant : '0;
+  assign resolve_ready_o = accept ? grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

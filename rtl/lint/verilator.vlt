@@ -1,8 +1,10 @@
 `verilator_config
 
-// The assertion macros sample rst_ni in disable iff while the flops use it as
-// an asynchronous reset. Only assertions read it synchronously.
-lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
+// The assertion macros sample rst_ni in disable iff, a clocked use that is
+// reported at the reset port of the top module being linted. The logic reads
+// rst_ni only as its asynchronous reset, and a lint with SYNTHESIS defined
+// raises no SYNCASYNCNET without this waiver.
+lint_off -rule SYNCASYNCNET -file "*rtl/*" -match "*'rst_ni'*"
 
 // The last macro tile of a wide RAM is padded past DATA_W, and its extra read
 // bits have nowhere to go.

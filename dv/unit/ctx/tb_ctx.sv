@@ -1843,12 +1843,15 @@ module tb_ctx;
       random_traffic($urandom_range(500, 4000));
       apply_reset($urandom_range(1, 3));
 
-      // first cycle after reset: a resolve and a fence
+      // A resolve and a fence in the first cycle after reset. Ready stays low
+      // in that cycle, so the resolve is taken in the next.
       request_resolve(2, random_pool_key());
       next_fence = random_fence();
       next_fence_valid = 1'b1;
       step();
-      if (resolves.size() != 1) fail("resolve not taken in the first cycle after reset");
+      if (resolves.size() != 0) fail("resolve taken in the first cycle after reset");
+      step();
+      if (resolves.size() != 1) fail("resolve not taken in the second cycle after reset");
       rate_resolve = 0;
       rate_fence   = 0;
       wait_resolves(100);
