@@ -10,7 +10,7 @@ package dkt_ctx_pkg;
   typedef struct packed {
     logic virt;
     logic vs_bare;
-    logic [3:0] g_mode;
+    logic [MODE_W-1:0] g_mode;
     logic [VMID_W-1:0] vmid;
     logic [PPN_W-1:0] g_ppn;
   } vmid_key_t;
@@ -18,7 +18,7 @@ package dkt_ctx_pkg;
   typedef struct packed {
     logic virt;
     logic [VMID_W-1:0] vmid;
-    logic [3:0] vs_mode;
+    logic [MODE_W-1:0] vs_mode;
     logic [ASID_W-1:0] asid;
     logic [PPN_W-1:0] vs_ppn;
   } ctx_raw_key_t;
@@ -91,7 +91,7 @@ package dkt_ctx_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic ctx_key_t ctx_key_of(ctx_raw_key_t raw, logic [3:0] g_mode,
+  function automatic ctx_key_t ctx_key_of(ctx_raw_key_t raw, logic [MODE_W-1:0] g_mode,
                                           logic [PPN_W-1:0] g_ppn);
     ctx_key_t result;
     result.virt = raw.virt;

@@ -36,10 +36,10 @@ module dkt_l2
   output logic       probe_done_o,
 
   // scrubber
-  input  logic [L2_BANKS-1:0]                      scrub_valid_i,
-  output logic [L2_BANKS-1:0]                      scrub_ready_o,
-  input  logic [L2_BANKS-1:0][$clog2(L2_SETS)-1:0] scrub_set_i,
-  input  logic                                     scrub_urgent_i
+  input  logic    [L2_BANKS-1:0] scrub_valid_i,
+  output logic    [L2_BANKS-1:0] scrub_ready_o,
+  input  l2_set_t [L2_BANKS-1:0] scrub_set_i,
+  input  logic                   scrub_urgent_i
 );
 
   logic alive_q;

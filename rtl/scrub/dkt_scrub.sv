@@ -3,6 +3,8 @@
 module dkt_scrub
   import dkt_pkg::*;
   import dkt_scrub_pkg::*;
+  import dkt_l2_pkg::l2_set_t;
+  import dkt_gtlb_pkg::gtlb_set_t;
 (
   input logic clk_i,
   input logic rst_ni,
@@ -13,14 +15,14 @@ module dkt_scrub
   output logic sweep_done_o,
 
   // l2 banks
-  output logic [L2_BANKS-1:0]                      l2_valid_o,
-  input  logic [L2_BANKS-1:0]                      l2_ready_i,
-  output logic [L2_BANKS-1:0][$clog2(L2_SETS)-1:0] l2_set_o,
+  output logic    [L2_BANKS-1:0] l2_valid_o,
+  input  logic    [L2_BANKS-1:0] l2_ready_i,
+  output l2_set_t [L2_BANKS-1:0] l2_set_o,
 
   // g-stage tlb
-  output logic                         gtlb_valid_o,
-  input  logic                         gtlb_ready_i,
-  output logic [$clog2(GTLB_SETS)-1:0] gtlb_set_o,
+  output logic      gtlb_valid_o,
+  input  logic      gtlb_ready_i,
+  output gtlb_set_t gtlb_set_o,
 
   output logic urgent_o
 );

@@ -3,5 +3,7 @@ dv/unit/ctx/waivers.vlt
 -f rtl/lib/dkt_lib.f
 rtl/dkt_pkg.sv
 -f rtl/ctx/dkt_ctx.f
+rtl/l2/dkt_l2_pkg.sv
+rtl/wc/dkt_gtlb_pkg.sv
 -f rtl/scrub/dkt_scrub.f
 dv/unit/ctx/tb_ctx.sv
