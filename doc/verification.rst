@@ -374,6 +374,22 @@ changed.
        from t-3 to t+8. Each fence must take effect by t+2, a lookup before
        it must see the old leaf, and the VMID epochs must step more than
        twice as often as the fences alone can make them.
+   * - context_evict_stream
+     - Core 0 switches through 162 contexts over 72 VMIDs (72 guests with
+       two ASIDs each, Sv39 or Sv48 over Sv39x4 or Sv48x4, and 18 host
+       address spaces) and translates three pages in each, answered before
+       it switches again, so that once the tables are full every switch
+       needs an eviction. The first pass runs without fences. In the next
+       two passes cores 1 to 7 fence their own VMs without pause, with two
+       fences queued on each (sfence.vma with V set and rs1 x0, with and
+       without an ASID, hfence.vvma x0, x0, and sfence.vma with a VA and an
+       ASID). With ``+gvma=1`` they send hfence.gvma x0 and hfence.gvma gpa
+       instead, each naming one of the seven stream VMIDs. No fence covers a
+       context of core 0, so every translation must match the model within
+       the response bound, which does not grow. A translation past the bound
+       stops the stream, and the test then reports whether it is answered.
+       Prints the worst latency of core 0 with and without the stream and
+       the fences handshaken per cycle.
    * - floor_park
      - Cores 0 to 2 send address fences of one VM (hfence.vvma with a VA and
        its ASID, up to 8 outstanding on each core) to 64 pages whose VA bits

@@ -177,6 +177,7 @@ package tb_pkg;
   `include "tb_storm_tests.svh"
   `include "tb_meet_tests.svh"
   `include "tb_floor_tests.svh"
+  `include "tb_evict_stream_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -346,6 +347,10 @@ package tb_pkg;
       end
       "floor_park": begin
         tb_floor_park_test test = new(env);
+        return test;
+      end
+      "context_evict_stream": begin
+        tb_context_evict_stream_test test = new(env);
         return test;
       end
       default: return null;
