@@ -388,8 +388,8 @@ changed.
        context of core 0, so every translation must match the model within
        the response bound, which does not grow. A translation past the bound
        stops the stream, and the test then reports whether it is answered.
-       Prints the worst latency of core 0 with and without the stream and
-       the fences handshaken per cycle.
+       Memory answers in 2 to 6 cycles. Prints the worst latency of core 0
+       with and without the stream and the fences handshaken per cycle.
    * - floor_park
      - Cores 0 to 2 send address fences of one VM (hfence.vvma with a VA and
        its ASID, up to 8 outstanding on each core) to 64 pages whose VA bits

@@ -269,6 +269,8 @@ class tb_context_evict_stream_test extends tb_fence_base;
     longint steps_vmid;
     int stream_switches;
     quiet_memory(4);
+    env.axi.latency_min = 2;
+    env.axi.latency_max = 6;
 
     // stream vms hold translations, so their first fences advance live epochs
     foreach (stream_vs[k])
