@@ -1142,8 +1142,10 @@ Unit testbenches
      - Resolve, allocation and eviction with pins, every fence kind with its
        kill and probe masks at exactly t+2, used-bit skip, floor block and
        unblock after a sweep, a 512-fence burst with fills between, split
-       escalation, reset under traffic, and VMID and context evictions whose
-       victim meets its epoch floor after it was chosen.
+       escalation, reset under traffic, VMID and context evictions whose
+       victim meets its epoch floor after it was chosen, and evictions behind
+       a fence offered in every cycle, each within its bound
+       (evict_fence_stream).
    * - dv/unit/wsched
      - Four-lane merges, queue-full backpressure, oldest-first starts,
        poisoned walkers, result broadcast with every slot exactly once.
@@ -1159,7 +1161,8 @@ Unit testbenches
        kind, parked retries, probes, broadcasts from every instance, the
        restart hold across the links and reset in mid-traffic. The relookup
        hold is checked every cycle against a count of each miss slot's
-       lookups kept by the testbench.
+       lookups kept by the testbench. A waiting eviction withholds the grant
+       of every source for one cycle (evict_withhold).
    * - dv/unit/wc
      - VS walk cache levels and fences, G-TLB sizes, replacement, epochs,
        G walk cache, the lookup hold during a GPA probe, scrub and epoch wrap.
