@@ -31,6 +31,8 @@ module dkt_sdn_relookup
   logic [NUM_SLOTS-1:0] forced;
   logic [NUM_SLOTS-1:0] looked_q;
   logic [NUM_SLOTS-1:0] forced_q;
+  logic [NUM_SLOTS-1:0] counted;
+  logic [NUM_SLOTS-1:0][COUNT_W-1:0] relookups_d;
   logic [NUM_SLOTS-1:0][COUNT_W-1:0] relookups_q;
   logic [NUM_SLOTS-1:0] at_limit;
   logic [NUM_SLOTS-1:0] reached;
@@ -57,28 +59,40 @@ module dkt_sdn_relookup
   // The first lookup of a slot and its first forced walk are not fence relookups. Every later
   // handshake of the slot is one, whatever its kind, because a forced slot stays forced.
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+    assign counted[slot] = sent[slot] && looked_q[slot] && (forced_q[slot] || !forced[slot])
+                        && relookups_q[slot] != COUNT_W'(RESTART_LIMIT);
+
+    always_comb begin
+      if (!slot_busy[slot]) begin
+        relookups_d[slot] = '0;
+      end else if (counted[slot]) begin
+        relookups_d[slot] = relookups_q[slot] + 1'b1;
+      end else begin
+        relookups_d[slot] = relookups_q[slot];
+      end
+    end
+
+    // decoded from the next count, so the hold rises in the cycle after the handshake
+    assign at_limit[slot] = relookups_d[slot] == COUNT_W'(RESTART_LIMIT);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         looked_q[slot]    <= 1'b0;
         forced_q[slot]    <= 1'b0;
         relookups_q[slot] <= '0;
-      end else if (!slot_busy[slot]) begin
-        looked_q[slot]    <= 1'b0;
-        forced_q[slot]    <= 1'b0;
-        relookups_q[slot] <= '0;
-      end else if (sent[slot]) begin
-        looked_q[slot] <= 1'b1;
-        if (forced[slot]) begin
-          forced_q[slot] <= 1'b1;
-        end
-        if (looked_q[slot] && (forced_q[slot] || !forced[slot])
-            && relookups_q[slot] != COUNT_W'(RESTART_LIMIT)) begin
-          relookups_q[slot] <= relookups_q[slot] + 1'b1;
+      end else begin
+        relookups_q[slot] <= relookups_d[slot];
+        if (!slot_busy[slot]) begin
+          looked_q[slot] <= 1'b0;
+          forced_q[slot] <= 1'b0;
+        end else if (sent[slot]) begin
+          looked_q[slot] <= 1'b1;
+          if (forced[slot]) begin
+            forced_q[slot] <= 1'b1;
+          end
         end
       end
     end
-
-    assign at_limit[slot] = slot_busy[slot] && relookups_q[slot] == COUNT_W'(RESTART_LIMIT);
   end
 
   // A slot reached by a walk result while a walker is at its limit keeps the hold up until it
@@ -114,5 +128,22 @@ module dkt_sdn_relookup
 
   `DKT_ASSERT(LookupFromBusySlot, (sent & ~slot_busy) == '0)
   `DKT_ASSERT_KNOWN(HoldKnown, hold_q)
+
+  // hold in the cycle after the lookup that reaches the limit
+`ifndef SYNTHESIS
+  logic [NUM_SLOTS-1:0] reaching;
+  logic [NUM_SLOTS-1:0] limit_reached;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      reaching[slot] = slot_busy[slot] && counted[slot]
+                    && relookups_q[slot] == COUNT_W'(RESTART_LIMIT - 1);
+      limit_reached[slot] = relookups_q[slot] == COUNT_W'(RESTART_LIMIT);
+    end
+  end
+
+  `DKT_ASSERT(HoldAfterLimitLookup, reaching != '0 |=> restart_hold_o)
+  `DKT_ASSERT(HoldMatchesCounts, hold_q == (limit_reached != '0 || held_q != '0))
+`endif
 
 endmodule

@@ -967,11 +967,54 @@ module tb_sdn;
   endtask
 
 
+  // Slot 0 of core 0 looks up every other cycle. The lookup that brings its relookups to
+  // RESTART_LIMIT must raise the hold in the next cycle, and freeing the slot must drop it in
+  // the cycle after.
+  task automatic relookup_first_rise();
+    int handshakes;
+    bit freed;
+    bit expected;
+
+    handshakes = 0;
+    freed = 1'b0;
+    rl_slot_ref[0].valid = 1'b1;
+    for (int step = 0; step < 2 * RESTART_LIMIT + 6; step++) begin
+      @(negedge clk);
+      cycle++;
+      expected = handshakes > RESTART_LIMIT && !freed;
+      if (rl_hold !== expected) begin
+        fail($sformatf(
+             "relookup hold %0b after %0d lookups of one slot (freed %0b), expected %0b",
+             rl_hold,
+             handshakes,
+             freed,
+             expected
+             ));
+      end
+
+      rl_valid = '0;
+      rl_ready = '1;
+      rl_req   = '0;
+      if (handshakes > RESTART_LIMIT && rl_hold === 1'b1) begin
+        rl_slot_ref[0].valid = 1'b0;
+        freed = 1'b1;
+      end else if (step % 2 == 1 && handshakes <= RESTART_LIMIT) begin
+        rl_valid[0] = 1'b1;
+        handshakes++;
+      end
+    end
+    if (!freed) fail("relookup hold never raised by one slot");
+    rl_valid = '0;
+    rl_ready = '0;
+    rl_slot_ref = '0;
+  endtask
+
   // Each miss slot is allocated and freed at random and sends lookups, some of them forced
   // walks, and walk results reach random slots. Its fence relookups are its lookups after the
   // first, less its first forced walk when that was not its first lookup. The hold must follow
-  // the walkers' hold and, one cycle late, every slot that is still busy with RESTART_LIMIT
-  // relookups or more, or that a walk result reached while the walkers' hold was high.
+  // the walkers' hold and, from the cycle after, every slot that is still busy with
+  // RESTART_LIMIT relookups or more, or that a walk result reached while the walkers' hold was
+  // high.
   task automatic test_relookup();
     int total[NUM_SLOTS];
     int forces[NUM_SLOTS];
@@ -1000,6 +1043,7 @@ module tb_sdn;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    relookup_first_rise();
 
     for (int step = 0; step < 40000; step++) begin
       bit hold_next;
@@ -1075,7 +1119,17 @@ module tb_sdn;
         end
       end
 
-      // hold after this cycle's edge, from the counts before this cycle's lookups
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (rl_valid[core] && rl_ready[core]) begin
+          int slot;
+          slot = core * L1_SLOTS + int'(rl_req[core].slot);
+          if (total[slot] == 0) first_forced[slot] = rl_req[core].force_walk;
+          total[slot]++;
+          if (rl_req[core].force_walk) forces[slot]++;
+        end
+      end
+
+      // hold after this cycle's edge, from the counts after this cycle's lookups
       hold_next  = 1'b0;
       by_results = 1'b0;
       foreach (total[slot]) begin
@@ -1093,16 +1147,6 @@ module tb_sdn;
       if (by_results) hold_next = 1'b1;
       if (hold_next && !expected) rises++;
       expected = hold_next;
-
-      for (int core = 0; core < NUM_CORES; core++) begin
-        if (rl_valid[core] && rl_ready[core]) begin
-          int slot;
-          slot = core * L1_SLOTS + int'(rl_req[core].slot);
-          if (total[slot] == 0) first_forced[slot] = rl_req[core].force_walk;
-          total[slot]++;
-          if (rl_req[core].force_walk) forces[slot]++;
-        end
-      end
     end
 
     $display(
