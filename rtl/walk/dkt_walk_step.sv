@@ -43,6 +43,7 @@ module dkt_walk_step
   walker_state_t                check_state_q;
   walker_resp_t                 check_resp_q;
   logic                         check_g_stage;
+  logic                         check_read;
 
   logic                         decide_valid_q;
   logic                         decide_valid;
@@ -77,10 +78,14 @@ module dkt_walk_step
 
   assign check_g_stage = check_state_q.step == STEP_G_READ;
 
+  // Only a read step carries a beat. The first event of a walker after reset finds its answer
+  // register never written, so dkt_pte must not see it as valid.
+  assign check_read = check_g_stage || check_state_q.step == STEP_VS_READ;
+
   dkt_pte u_pte (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .valid_i    (check_valid_q),
+    .valid_i    (check_valid_q && check_read),
     .pte_i      (check_resp_q.data),
     .bus_error_i(check_resp_q.bus_error),
     .level_i    (check_g_stage ? check_state_q.g_level : check_state_q.vs_level),
@@ -355,7 +360,9 @@ module dkt_walk_step
     end
   end
 
-  `DKT_ASSERT(PteStageAligned, decide_valid == decide_valid_q)
+  `DKT_ASSERT(
+      PteStageAligned,
+      decide_valid == (decide_valid_q && decide_state_q.step inside {STEP_G_READ, STEP_VS_READ}))
   `DKT_ASSERT(WalkerOncePerPipe,
               check_valid_q && decide_valid_q |-> check_walker_q != decide_walker_q)
   `DKT_ASSERT(LogNotFull, log_valid_o |-> decide_state_q.log_count < LOG_COUNT_W'(LOG_DEPTH))
