@@ -339,14 +339,15 @@ Miss path
 A walk runs on one of 16 walker contexts. Each context holds the walk key,
 written at start (modes and roots of both stages, the page, the VMID and
 context indices), and the walk state, which the step pipeline rewrites. The
-contexts share one step pipeline that takes one event per cycle, picked in
-rotation among the walkers that have one: a start, a walk-cache answer or an R
-beat. The event is registered with its walker's key, state and answer in the
-cycle it is picked, dkt_pte checks the entry in the next cycle, and in the
-third the decide stage computes the next state and the next request (VS walk
-cache, G-TLB, PTE read or end) and writes both back. A walker has at most one
-event or request in flight, so its state is never read by the pipeline while
-it is being written.
+slices answer identity requests themselves, so no walk starts with both
+stages bare. The contexts share one step pipeline that takes one event per
+cycle, picked in rotation among the walkers that have one: a start, a
+walk-cache answer or an R beat. The event is registered with its walker's
+key, state and answer in the cycle it is picked, dkt_pte checks the PTE of an
+R beat in the next cycle, and in the third the decide stage computes the next
+state and the next request (VS walk cache, G-TLB, PTE read or end) and writes
+both back. A walker has at most one event or request in flight, so its state
+is never read by the pipeline while it is being written.
 
 Each translated VS table address and the final guest page leave a record in
 the walker's fill log, five at most. A walk that ends without a structural

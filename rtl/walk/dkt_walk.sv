@@ -245,7 +245,7 @@ module dkt_walk
       result_d[w] = (result_q[w] && !done_taken[w]) || (written && wb_next == NEXT_DONE);
       commit_d[w] = (commit_q[w] && !commit_taken[w])
                  || (written && wb_next == NEXT_DONE && wb_state.fault_point == FAULT_AT_NONE
-                     && !wb_state.skip_fill && !poisoned_q[w]);
+                     && !poisoned_q[w]);
 
       // restarts of the walk, kept until the walker is freed
       if (free_now[w]) begin
@@ -507,6 +507,8 @@ module dkt_walk
 
   // protocol
   `DKT_ASSERT(StartOnFreeWalker, start_fire |-> walker_free_o[start_i.walker])
+  `DKT_ASSERT(NoIdentityWalk,
+              start_fire |-> start_key.vs_mode != STAGE_BARE || start_key.g_mode != STAGE_BARE)
   `DKT_ASSERT(OneReadPerWalker, (read_taken & (wait_read_q | ~want_read_q)) == '0)
   `DKT_ASSERT(ArIdIsWalker, ar_valid_o |-> wait_read_q[ar_o.id])
   `DKT_ASSERT(ArSingleBeat, ar_valid_o |-> ar_o.len == AXI_LEN_SINGLE && ar_o.size == AXI_SIZE_8)

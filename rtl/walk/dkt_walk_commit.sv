@@ -277,8 +277,7 @@ module dkt_walk_commit
     end
   end
 
-  `DKT_ASSERT(CommitOnlyFaultFree,
-              phase_q != COMMIT_IDLE |-> state.fault_point == FAULT_AT_NONE && !state.skip_fill)
+  `DKT_ASSERT(CommitOnlyFaultFree, phase_q != COMMIT_IDLE |-> state.fault_point == FAULT_AT_NONE)
   `DKT_ASSERT(NoVswcFillFromPoisoned, vswc_fill_valid_o |-> !poisoned_i[walker_q])
   `DKT_ASSERT(NoGtlbFillFromPoisoned, gtlb_fill_valid_o |-> !poisoned_i[walker_q])
   `DKT_ASSERT(NoGwcFillFromPoisoned, gwc_fill_valid_o |-> !poisoned_i[walker_q])

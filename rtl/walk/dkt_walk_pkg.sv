@@ -59,7 +59,6 @@ package dkt_walk_pkg;
     logic [1:0] g_level;
     logic g_descended;
     logic leaf_seen;
-    logic skip_fill;
     logic [WORD_W-1:0] read_word;
     logic [PPN_W-1:0] gpa_ppn;
     logic [PPN_W-1:0] host_ppn;
@@ -209,7 +208,7 @@ package dkt_walk_pkg;
     end
     result.gppn = state.gpa_ppn;
     result.epoch = state.epoch;
-    result.no_fill = poisoned || state.skip_fill;
+    result.no_fill = poisoned;
     return result;
   endfunction
 

@@ -162,7 +162,7 @@ module dkt_walk_step
         if (vs_active) begin
           next_state.step = STEP_VSWC;
           next = NEXT_VSWC;
-        end else if (g_active) begin
+        end else begin
           next_state.gpa_ppn = PPN_W'(key.vpn);
           next_state.final_g = 1'b1;
           if (gpa_out_of_range(next_state.gpa_ppn, sv48x4)) begin
@@ -172,11 +172,6 @@ module dkt_walk_step
             next_state.step = STEP_GTLB;
             next = NEXT_GTLB;
           end
-        end else begin
-          // identity contexts are answered by the slices, so this walk only echoes the page
-          next_state.gpa_ppn   = PPN_W'(key.vpn);
-          next_state.host_ppn  = PPN_W'(key.vpn);
-          next_state.skip_fill = 1'b1;
         end
       end
 

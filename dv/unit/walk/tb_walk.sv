@@ -121,7 +121,6 @@ module tb_walk;
     logic [PPN_W-1:0] final_gppn;
     logic [PPN_W-1:0] vs_tables[4];
     bit vs_table_seen[4];
-    bit identity;
   } ref_t;
 
   typedef struct {
@@ -638,15 +637,6 @@ module tb_walk;
     g_size = SZ_512G;
     vs_pbmt = 0;
     g_pbmt = 0;
-
-    if (!vs_active && !g_active) begin
-      t.identity = 1;
-      t.host = PPN_W'(vpn);
-      t.final_gppn = PPN_W'(vpn);
-      t.vs_size = SZ_1G;
-      t.size = SZ_1G;
-      return t;
-    end
 
     if (vs_active) begin
       level = vs_levels - 1;
@@ -1541,7 +1531,7 @@ module tb_walk;
         if (ctx < 0) fail("l2 fill names an unknown context");
         else begin
           t = translate(ctx, l2_fill.vpn);
-          if (t.point != FAULT_AT_NONE || t.identity || int'(l2_fill.data.size) != t.size
+          if (t.point != FAULT_AT_NONE || int'(l2_fill.data.size) != t.size
               || int'(l2_fill.data.vs_size) != t.vs_size
               || l2_fill.data.ppn != (t.host & ~low_mask(
                   t.size
@@ -2089,15 +2079,6 @@ module tb_walk;
     region_now[w] = walk_region(w, 0, 0, level);
     region_before[w] = region_now[w];
 
-    if (!vs_active && !g_active) begin
-      t.identity = 1;
-      t.host = vpn;
-      t.final_gppn = vpn;
-      t.size = SZ_1G;
-      t.vs_size = SZ_1G;
-      return;
-    end
-
     if (vs_active) begin
       expect_request(w, generation, OBS_VSWC, 56'(walks[w].vpn), restart, gone);
       if (restart || gone) return;
@@ -2231,14 +2212,13 @@ module tb_walk;
       if (t.point == FAULT_AT_FINAL_G) begin
         bad |= result.data.vs_perm != t.vs_perm || result.gppn != t.final_gppn;
       end
-    end else if (!t.identity) begin
+    end else begin
       bad |= result.data.ppn != (t.host & ~low_mask(t.size)) || int'(result.data.size) != t.size;
       bad |= int'(result.data.vs_size) != t.vs_size || result.data.vs_perm != t.vs_perm;
       bad |= result.data.g_perm != t.g_perm || result.data.pbmt != t.pbmt;
       bad |= result.data.global_map != t.global_map || result.gppn != t.final_gppn;
     end
-    if (t.identity) bad |= !result.no_fill;
-    else if (no_fill_expected) bad |= !result.no_fill;
+    if (no_fill_expected) bad |= !result.no_fill;
     else if (!no_fill_allowed) bad |= result.no_fill;
     if (!bad && t.point != FAULT_AT_NONE && t.fault_class == FAULT_GUEST_PAGE
         && t.gpa[PA_W-1:GPA_W] != '0) begin
@@ -2354,7 +2334,7 @@ module tb_walk;
     if (o.result.fault_point != FAULT_AT_NONE) faults_seen[int'(o.result.fault_class)]++;
     if (o.result.fault_point == FAULT_AT_FINAL_G && o.result.fault_class == FAULT_ACCESS)
       final_g_access_faults++;
-    if (!t.identity && !killed_during(w, o.cycle) && t.point == FAULT_AT_NONE) begin
+    if (!killed_during(w, o.cycle) && t.point == FAULT_AT_NONE) begin
       if (o.result.epoch != o.epoch_now) begin
         fail($sformatf("walker %0d: result epochs %h, current %h", w, o.result.epoch, o.epoch_now));
       end
@@ -2390,7 +2370,7 @@ module tb_walk;
     end
     free_cycle = free_q[w].pop_front();
     take_fences(w, free_cycle);
-    if (t.point == FAULT_AT_NONE && !t.identity) begin
+    if (t.point == FAULT_AT_NONE) begin
       l2_fill_t expected_l2;
       expected_l2.vpn = walks[w].vpn & VPN_W'(~low_mask(t.size));
       expected_l2.vmid_idx = VMID_IDX_W'(vmid);
@@ -2525,24 +2505,22 @@ module tb_walk;
   int ctx_host_sv39;
   int ctx_sv48_bare;
   int ctx_sv39_bare;
-  int ctx_identity;
 
   task automatic setup_contexts();
     int vm_a;
     int vm_b;
     int vm_host;
     int vm_flat;
-    int vm_none;
     int taken_ctx [$];
     int taken_vmid[$];
     int pick;
 
     // distinct random indices
-    while (taken_vmid.size() < 5) begin
+    while (taken_vmid.size() < 4) begin
       pick = $urandom_range(0, VMID_ENTRIES - 1);
       if (!(pick inside {taken_vmid})) taken_vmid.push_back(pick);
     end
-    while (taken_ctx.size() < 11) begin
+    while (taken_ctx.size() < 10) begin
       pick = $urandom_range(0, CTX_ENTRIES - 1);
       if (!(pick inside {taken_ctx})) taken_ctx.push_back(pick);
     end
@@ -2551,7 +2529,6 @@ module tb_walk;
     vm_b = vmid_setup(taken_vmid[1], 3);
     vm_host = vmid_setup(taken_vmid[2], 0);
     vm_flat = vmid_setup(taken_vmid[3], 0);
-    vm_none = vmid_setup(taken_vmid[4], 0);
     ctx_sv48_sv48x4 = taken_ctx[0];
     ctx_sv39_sv39x4 = taken_ctx[1];
     ctx_sv39_sv48x4 = taken_ctx[2];
@@ -2562,7 +2539,6 @@ module tb_walk;
     ctx_host_sv39 = taken_ctx[7];
     ctx_sv48_bare = taken_ctx[8];
     ctx_sv39_bare = taken_ctx[9];
-    ctx_identity = taken_ctx[10];
     ctx_setup(ctx_sv48_sv48x4, vm_a, 1, 4);
     ctx_setup(ctx_sv39_sv48x4, vm_a, 1, 3);
     ctx_setup(ctx_bare_sv48x4, vm_a, 1, 0);
@@ -2573,7 +2549,6 @@ module tb_walk;
     ctx_setup(ctx_host_sv39, vm_host, 0, 3);
     ctx_setup(ctx_sv48_bare, vm_flat, 1, 4);
     ctx_setup(ctx_sv39_bare, vm_flat, 1, 3);
-    ctx_setup(ctx_identity, vm_none, 1, 0);
   endtask
 
   function automatic int max_vs_size(int ctx);
@@ -2711,8 +2686,7 @@ module tb_walk;
         ctx_host_sv48,
         ctx_host_sv39,
         ctx_sv48_bare,
-        ctx_sv39_bare,
-        ctx_identity
+        ctx_sv39_bare
     };
     for (int round = 0; round < rounds; round++) begin
       foreach (walked_contexts[i]) begin
@@ -2722,8 +2696,7 @@ module tb_walk;
           for (int g_size = 0; g_size <= max_g_size(ctx); g_size++) begin
             logic [VPN_W-1:0] vpn;
             if (ctx_vs_levels[ctx] == 0 && vs_size != 0) continue;
-            if (ctx == ctx_identity) vpn = VPN_W'($urandom);
-            else if (!map_page(ctx, vs_size, g_size, vpn)) continue;
+            if (!map_page(ctx, vs_size, g_size, vpn)) continue;
             launch(ctx, vpn);
             if ($urandom_range(0, 3) == 0) launch(ctx, vpn);
           end
@@ -2920,16 +2893,11 @@ module tb_walk;
     for (int i = 0; i < 120; i++) begin
       mapping_t m;
       m.ctx = contexts[$urandom_range(0, contexts.size()-1)];
-      if (m.ctx == ctx_identity) begin
-        m.vpn = VPN_W'($urandom);
-        mappings.push_back(m);
-        continue;
-      end
       if (!map_random(m.ctx, m.vpn)) continue;
       mappings.push_back(m);
     end
     foreach (mappings[i]) begin
-      if (mappings[i].ctx != ctx_identity && $urandom_range(0, 99) < malformed_pct) begin
+      if ($urandom_range(0, 99) < malformed_pct) begin
         path_entry_t path[$];
         walk_path(mappings[i].ctx, mappings[i].vpn, path);
         void'(corrupt(
