@@ -1229,10 +1229,10 @@ register in the wrapper stands in for a sequence.
 
 The same wrappers are built by Verilator with -Wall, and the testbench
 tb_formal drives them for 20,000 cycles of random stimulus on three seeds,
-with reset about once in 1,000 cycles and flush once in 100, so every
-property also runs as a concurrent assertion next to the modules' own. The
-target prints one line per proof and per seed and fails on any result other
-than a pass, including a time-out of fifteen minutes or a missing tool.
+with reset about once in 1,000 cycles, so every property also runs as a
+concurrent assertion next to the modules' own. The target prints one line
+per proof and per seed and fails on any result other than a pass, including
+a time-out of fifteen minutes or a missing tool.
 
 A planted fault in a copy of each module was caught by its proof: the FIFO
 read pointer wrapping to one, the age matrix ordering simultaneous

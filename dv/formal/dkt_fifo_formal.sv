@@ -5,7 +5,6 @@ module dkt_fifo_formal #(
 ) (
   input logic             clk_i,
   input logic             rst_ni,
-  input logic             flush_i,
   input logic             in_valid_i,
   input logic [WIDTH-1:0] in_data_i,
   input logic             out_ready_i
@@ -31,7 +30,6 @@ module dkt_fifo_formal #(
   ) u_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (flush_i),
     .in_valid_i (in_valid_i),
     .in_ready_o (in_ready),
     .in_data_i  (in_data_i),
@@ -48,21 +46,17 @@ module dkt_fifo_formal #(
   always_comb begin
     model_d       = model_q;
     model_count_d = model_count_q;
-    if (flush_i) begin
-      model_count_d = '0;
-    end else begin
-      if (pop) begin
-        for (int slot = 0; slot < DEPTH - 1; slot++) begin
-          model_d[slot] = model_q[slot+1];
-        end
+    if (pop) begin
+      for (int slot = 0; slot < DEPTH - 1; slot++) begin
+        model_d[slot] = model_q[slot+1];
       end
-      for (int slot = 0; slot < DEPTH; slot++) begin
-        if (push && slot == int'(model_count_q) - int'(pop)) begin
-          model_d[slot] = in_data_i;
-        end
-      end
-      model_count_d = model_count_q + COUNT_W'(push) - COUNT_W'(pop);
     end
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      if (push && slot == int'(model_count_q) - int'(pop)) begin
+        model_d[slot] = in_data_i;
+      end
+    end
+    model_count_d = model_count_q + COUNT_W'(push) - COUNT_W'(pop);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

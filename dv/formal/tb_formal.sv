@@ -4,7 +4,6 @@ module tb_formal;
 
   logic clk;
   logic rst_n;
-  logic flush;
   logic [1:0] in_valid;
   logic [7:0] in_data;
   logic [1:0] out_ready;
@@ -25,7 +24,6 @@ module tb_formal;
   ) u_fifo_depth4 (
     .clk_i      (clk),
     .rst_ni     (rst_n),
-    .flush_i    (flush),
     .in_valid_i (in_valid[0]),
     .in_data_i  (in_data),
     .out_ready_i(out_ready[0])
@@ -37,7 +35,6 @@ module tb_formal;
   ) u_fifo_depth3 (
     .clk_i      (clk),
     .rst_ni     (rst_n),
-    .flush_i    (flush),
     .in_valid_i (in_valid[1]),
     .in_data_i  (in_data),
     .out_ready_i(out_ready[1])
@@ -95,10 +92,9 @@ module tb_formal;
     .rst_ni(rst_n)
   );
 
-  // random stimulus, requests mostly held, with reset and flush now and then
+  // random stimulus, requests mostly held, with reset now and then
   initial begin
     rst_n       = 1'b0;
-    flush       = 1'b0;
     in_valid    = '0;
     in_data     = '0;
     out_ready   = '0;
@@ -113,7 +109,6 @@ module tb_formal;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       rst_n       = ($urandom_range(999) != 0);
-      flush       = ($urandom_range(99) == 0);
       in_valid    = 2'($urandom());
       in_data     = 8'($urandom());
       out_ready   = 2'($urandom());

@@ -116,7 +116,6 @@ module dkt_l2_probe
     ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (push && push_banks[bank]),
       .in_ready_o (fifo_ready[bank]),
       .in_data_i  (push_ref),

@@ -7,7 +7,6 @@ module dkt_fifo #(
 ) (
   input  logic               clk_i,
   input  logic               rst_ni,
-  input  logic               flush_i,
   input  logic               in_valid_i,
   output logic               in_ready_o,
   input  logic [  WIDTH-1:0] in_data_i,
@@ -46,19 +45,13 @@ module dkt_fifo #(
     read_ptr_d  = read_ptr_q;
     count_d     = count_q;
 
-    if (flush_i) begin
-      write_ptr_d = '0;
-      read_ptr_d  = '0;
-      count_d     = '0;
-    end else begin
-      if (push) begin
-        write_ptr_d = (write_ptr_q == LAST) ? '0 : write_ptr_q + 1'b1;
-      end
-      if (pop) begin
-        read_ptr_d = (read_ptr_q == LAST) ? '0 : read_ptr_q + 1'b1;
-      end
-      count_d = count_q + COUNT_W'(push) - COUNT_W'(pop);
+    if (push) begin
+      write_ptr_d = (write_ptr_q == LAST) ? '0 : write_ptr_q + 1'b1;
     end
+    if (pop) begin
+      read_ptr_d = (read_ptr_q == LAST) ? '0 : read_ptr_q + 1'b1;
+    end
+    count_d = count_q + COUNT_W'(push) - COUNT_W'(pop);
   end
 
   // ready is registered so that it stays low in reset and has no path from out_ready_i
@@ -95,8 +88,8 @@ module dkt_fifo #(
   `DKT_ASSERT(NoUnderflow, pop |-> count_q != '0)
   `DKT_ASSERT(PointersAgree, (count_q == '0 || count_q == FULL) == (write_ptr_q == read_ptr_q))
   `DKT_ASSERT(DataKnown, out_valid_o |-> !$isunknown(out_data_o))
-  `DKT_ASSERT(OutputHeld, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o)
-  `DKT_ASSERT(DataHeld, out_valid_o && !out_ready_i && !flush_i |=> $stable(out_data_o))
-  `DKT_ASSERT_KNOWN(ControlKnown, {flush_i, in_valid_i, out_ready_i})
+  `DKT_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o)
+  `DKT_ASSERT(DataHeld, out_valid_o && !out_ready_i |=> $stable(out_data_o))
+  `DKT_ASSERT_KNOWN(ControlKnown, {in_valid_i, out_ready_i})
 
 endmodule

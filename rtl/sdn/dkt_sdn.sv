@@ -224,7 +224,6 @@ module dkt_sdn
   ) u_park (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
     .in_valid_i (park_push),
     .in_ready_o (park_push_ready),
     .in_data_i  (park_push_entry),
@@ -240,7 +239,6 @@ module dkt_sdn
   ) u_l2_wait (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
     .in_valid_i (l2_wait_push),
     .in_ready_o (l2_wait_push_ready),
     .in_data_i  (drain_index),
@@ -256,7 +254,6 @@ module dkt_sdn
   ) u_g_wait (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
     .in_valid_i (g_wait_push),
     .in_ready_o (g_wait_push_ready),
     .in_data_i  (drain_index),

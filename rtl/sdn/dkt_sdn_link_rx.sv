@@ -43,7 +43,6 @@ module dkt_sdn_link_rx
   ) u_req (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
     .in_valid_i (req_push),
     .in_ready_o (req_push_ready),
     .in_data_i  (rx_flit_i),

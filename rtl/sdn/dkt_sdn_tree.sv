@@ -253,7 +253,6 @@ module dkt_sdn_tree
   ) u_own (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
     .in_valid_i (bcast_valid_i),
     .in_ready_o (own_push_ready),
     .in_data_i  (request_flit(bcast_fence_i, strap_i.instance_id, tag_o)),
@@ -318,7 +317,6 @@ module dkt_sdn_tree
   ) u_apply (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
     .in_valid_i (apply_fire && !source_own),
     .in_ready_o (apply_push_ready),
     .in_data_i  (apply_push),

@@ -227,7 +227,6 @@ module tb_lib;
     localparam int DEPTH = FIFO_DEPTHS[fifo_index];
     localparam int COUNT_W = $clog2(DEPTH + 1);
 
-    logic flush;
     logic in_valid;
     logic in_ready;
     logic [FIFO_W-1:0] in_data;
@@ -245,7 +244,6 @@ module tb_lib;
     ) u_fifo (
       .clk_i      (clk),
       .rst_ni     (rst_n),
-      .flush_i    (flush),
       .in_valid_i (in_valid),
       .in_ready_o (in_ready),
       .in_data_i  (in_data),
@@ -256,7 +254,6 @@ module tb_lib;
     );
 
     initial begin
-      flush = 1'b0;
       in_valid = 1'b0;
       in_data = '0;
       out_ready = 1'b0;
@@ -279,9 +276,8 @@ module tb_lib;
           continue;
         end
 
-        flush = $urandom_range(0, 63) == 0;
-        in_valid = $urandom_range(0, 3) != 0;
-        in_data = FIFO_W'($urandom);
+        in_valid  = $urandom_range(0, 3) != 0;
+        in_data   = FIFO_W'($urandom);
         out_ready = $urandom_range(0, 3) == 0 || round % 400 > 200;
         #1;
 
@@ -304,16 +300,12 @@ module tb_lib;
         // handshakes are sampled here because resets land just after the edge
         push = in_valid && expect_ready;
         pop  = out_ready && queue.size() != 0;
-        if (flush) begin
-          queue = {};
-        end else begin
-          if (pop) begin
-            void'(queue.pop_front());
-          end
-          if (push) begin
-            queue.push_back(in_data);
-            pushes++;
-          end
+        if (pop) begin
+          void'(queue.pop_front());
+        end
+        if (push) begin
+          queue.push_back(in_data);
+          pushes++;
         end
         expect_ready = queue.size() < DEPTH;
       end
@@ -321,7 +313,6 @@ module tb_lib;
         fail($sformatf("fifo d%0d saw only %0d pushes", DEPTH, pushes));
       end
       in_valid = 1'b0;
-      flush = 1'b0;
       fifo_done++;
     end
   end
