@@ -35,7 +35,7 @@ module dkt_gtlb
 );
 
   localparam int unsigned SLOT_INDEX_W = $clog2(LOOKUP_SLOTS);
-  localparam int unsigned AGE_W = $clog2(SCRUB_WAIT_LIMIT + 2);
+  localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1);
 
   logic alive_q;
 

@@ -17,10 +17,6 @@ package dkt_gtlb_pkg;
   localparam int unsigned QUERY_GTLB = 0;
   localparam int unsigned QUERY_GWC = 1;
 
-  // An urgent scrub set ages like a fill and takes a guard cycle after an aged fill at worst,
-  // so it waits one closed guard cycle, the fill and a second closed cycle past AGE_LIMIT.
-  localparam int unsigned SCRUB_WAIT_LIMIT = AGE_LIMIT + 3;
-
   typedef logic [GTLB_SET_W-1:0] gtlb_set_t;
   typedef logic [GTLB_WAY_W-1:0] gtlb_way_t;
   typedef logic [PLRU_W-1:0] gtlb_plru_t;
