@@ -225,7 +225,6 @@ module dkt_sdn
   ) u_park (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
     .in_valid_i (park_push),
     .in_ready_o (park_push_ready),
     .in_data_i  (park_push_entry),
@@ -241,7 +240,6 @@ module dkt_sdn
   ) u_l2_wait (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
     .in_valid_i (l2_wait_push),
     .in_ready_o (l2_wait_push_ready),
     .in_data_i  (drain_index),
@@ -257,7 +255,6 @@ module dkt_sdn
   ) u_g_wait (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
     .in_valid_i (g_wait_push),
     .in_ready_o (g_wait_push_ready),
     .in_data_i  (drain_index),
