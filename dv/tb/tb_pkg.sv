@@ -177,6 +177,7 @@ package tb_pkg;
   `include "tb_storm_tests.svh"
   `include "tb_meet_tests.svh"
   `include "tb_floor_tests.svh"
+  `include "tb_fence_stall_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -346,6 +347,14 @@ package tb_pkg;
       end
       "floor_park": begin
         tb_floor_park_test test = new(env);
+        return test;
+      end
+      "fence_stall": begin
+        tb_fence_stall_test test = new(env);
+        return test;
+      end
+      "fence_stall_random": begin
+        tb_fence_stall_random_test test = new(env);
         return test;
       end
       default: return null;
