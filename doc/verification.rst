@@ -198,6 +198,27 @@ changed.
        host or G) every 40 requests, each followed by a fence that covers it
        before the next change. 20,000 requests on two seeds and 100,000 on a
        third.
+   * - fence_stall
+     - Sixteen local fence forms (every hfence.gvma and hfence.vvma operand
+       form, sfence.vma with V set and clear, and two broadcast forms), each
+       on its own page after a change of the leaf that the form orders. Each
+       form is fenced once with the block idle. It is fenced again while
+       core 2 holds an old L1-hit response of the page and core 3 one that
+       the form does not cover, for 300 cycles or, for every fourth form,
+       until the fence's response bound has passed, while cores 4 to 6 look
+       the page up and core 7 fences another VM. Then the fencing core holds
+       its own port for 400 cycles with nothing ahead of its fence, and four
+       forms are held past the bound behind a covered response of the
+       fencing core. Last, every core toggles its ready in every cycle while
+       seven cores look the page up around the fence, and a context form
+       must take effect by t+2.
+   * - fence_stall_random
+     - The traffic, fences and leaf changes of fence_random (20,000
+       requests) in phases of 500 to 4,000 cycles. In each phase up to three
+       cores hold their responses back, at a ready rate of 5% to 60%,
+       toggling in every cycle, in low stretches of 50 to 1,500 cycles with
+       up to 200 ready cycles between, or, in 5% of choices, past the
+       response bound. Seeds 1 and 2.
    * - bank_storm
      - Every core works on the even 4K pages of one 2M region in eight contexts
        (two host, five guest over Sv48x4 or Sv39x4 with one of them VS-bare,
@@ -965,8 +986,9 @@ response against the model and every array write against the fences.
        counts parked fences but does not require one, and no tree test
        meets a floor.
    * - A fence and a response held back by a core
-     - bcast_covered_response
-     - The fence is not answered while the covered response waits.
+     - bcast_covered_response, fence_stall, fence_stall_random
+     - The fence is not answered while the covered response waits, and it
+       is answered within the response bound once ready rises.
    * - A table change and a translation
      - fence_random, bank_storm, bcast_random
      - Either version until a covering fence binds the change.
