@@ -339,7 +339,6 @@ class tb_fence_stall_test extends tb_fence_base;
   int other_g;
   longint unsigned guest_page[PAGES];
   longint unsigned host_page[PAGES];
-  longint unsigned other_page;
   int next_page;
 
   // figures by form
@@ -376,9 +375,6 @@ class tb_fence_stall_test extends tb_fence_base;
       host_page[p] = dkt_dpi_map_random(host, PAGE_4K, VS_RWX);
       check_address(host_page[p], "a host page");
     end
-    other_page = dkt_dpi_map_random(other_vs, PAGE_4K, VS_RWX);
-    check_address(other_page, "a page of the other vm");
-    if (other_page != NO_ADDRESS) void'(dkt_dpi_cover(other_vs, other_page, PAGE_4K, G_RWX));
   endfunction
 
   function bit guest_form(int form);
@@ -481,10 +477,8 @@ class tb_fence_stall_test extends tb_fence_base;
     core_req_t lookup;
     tb_item fence_item;
     tb_item held;
-    tb_item behind;
     tb_item unrelated;
     tb_item others[$];
-    tb_item lookups[$];
     tb_stall_fence entry;
     longint released;
     longint released_unrelated;
@@ -505,7 +499,7 @@ class tb_fence_stall_test extends tb_fence_base;
     env.cores[2].ready_percent = 0;
     env.cores[3].ready_percent = 0;
     held = send(2, lookup, {name, " held"});
-    behind = send(2, lookup, {name, " behind the held one"});
+    void'(send(2, lookup, {name, " behind the held one"}));
     unrelated = send(3, unrelated_lookup(form), {name, " uncovered held"});
     wait_valid(held, 64);
     wait_valid(unrelated, 64);
@@ -519,7 +513,7 @@ class tb_fence_stall_test extends tb_fence_base;
     while (env.cycle < end_cycle && !env.hung) begin
       for (int c = 4; c <= 6; c++)
       if (env.cores[c].queue.size() == 0 && env.cores[c].in_flight() < 2)
-        lookups.push_back(send(c, lookup, {name, " lookup"}));
+        void'(send(c, lookup, {name, " lookup"}));
       if (env.cores[7].idle() && others.size() < 8) begin
         others.push_back(send(7, other_vm_fence(), {name, " other vm fence"}));
         other_fences_sent++;
@@ -590,7 +584,6 @@ class tb_fence_stall_test extends tb_fence_base;
     tb_item held;
     tb_item others[$];
     longint released;
-    int version;
     int during = 0;
     string name;
 
@@ -602,7 +595,7 @@ class tb_fence_stall_test extends tb_fence_base;
     for (int c = 0; c < NUM_CORES; c++) void'(send(c, lookup, {name, " warm"}));
     drain({name, " warm-up"});
 
-    version = flip(leaf, PTE_WRITE);
+    void'(flip(leaf, PTE_WRITE));
     env.cores[0].ready_percent = 0;
     if (with_translation) begin
       held = send(0, lookup, {name, " held"});
