@@ -1083,6 +1083,72 @@ meet_context_evict shows that context fences keep their bound while the
 tables overflow, but an eviction in the cycle after a fence handshake cannot
 be seen at the ports, and the test does not show that one happened.
 
+Held responses
+--------------
+
+fence_stall and fence_stall_random add a port watch to the scoreboard and
+the model. It samples every core port in every cycle one time unit before
+the env does, so a fence response is seen before the translations accepted
+in its cycle are checked. A fence response must not become valid while a
+translation response that the fence covers still waits on a port, when that
+response was valid at the fence's take-effect (t+2 for a context fence, the
+handshake cycle for an address fence). Cover is judged from the operands as
+in the interface's table of fence effects, for RESP_OK answers of requests
+that are not identity requests, and for an address form only when the
+fenced address lies in the combined page of the answer. No leaf of these
+tests is global. The watch also fails a response whose id has no request
+outstanding, a count of handshakes that differs from the count of accepted
+responses at the end, and a request answered later than the response bound.
+That bound is counted without the cycles in which any core held a response
+back and grows by one walk time for every fence handshaken while the
+request was open.
+
+The figures below come from ``make test UNIT=dv/tb TEST=fence_stall``
+(seed 1) and ``TEST=fence_stall_random`` (seeds 1 and 2), and every run
+passed. From the same build, run outside ``make test``, fence_stall passed
+on seeds 2 and 3 with the same figures, and fence_stall_random passed on
+seed 3, where the quiet fences took up to 20 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Measured
+   * - Fence handshake to response valid with the block idle and every core
+       ready (x0 forms, hfence.gvma with an address, VA forms, broadcast
+       hfence.gvma x0 and hfence.vvma VA)
+     - 7, 9, 10, 8 and 11 cycles, each accepted in the cycle it is valid
+   * - The same with every core toggling ready in every cycle
+     - valid after 8 to 11 cycles, accepted after 8 to 11
+   * - Acceptance of the last response that was valid at take-effect, to
+       the fence response valid
+     - 4 cycles, 5 for the broadcast forms
+   * - Fences of the random runs with no response held back between their
+       handshake and acceptance
+     - 554 and 454 fences, each valid and accepted within 18 and 17 cycles
+   * - Fence handshake to response valid in the random runs, not counting
+       the cycles in which a core held a response back
+     - at most 18 cycles
+   * - Longest request latency in the random runs, not counting those
+       cycles
+     - 2,625 and 3,723 cycles
+
+The block answered no fence while a translation response that was valid at
+its take-effect still waited, whether the fence covered that response or
+not. No fence of another VM was answered while a core held a response back
+(0 of 36 in fence_stall), also when that response was the held core's own
+fence answer. Such a fence became valid 4 cycles after the held fence
+response was accepted. In fence_stall_random, 2 and 32 fences answered
+more than 64 cycles after that acceptance became valid right after another
+fence's response was accepted. The response bound
+allows this, because it does not count the cycles in which a core holds a
+response back. In four passes the fencing core itself holds a covered
+translation response until its fence's bound has passed, which goes beyond
+the interface's rule that a core keeps accepting translation responses
+while one of its own fences is outstanding. The fence was answered 4 or 5
+cycles after the core accepted the response.
+
 Unit testbenches
 ----------------
 

@@ -52,6 +52,12 @@ class tb_stall_watch;
   longint taken_held[NUM_CORES][NUM_REQ_IDS];
   longint taken_fences[NUM_CORES][NUM_REQ_IDS];
 
+  // the last acceptance on each port
+  longint last_taken[NUM_CORES];
+  longint last_taken_first[NUM_CORES];
+  longint last_taken_handshake[NUM_CORES];
+  bit last_taken_fence[NUM_CORES];
+
   tb_stall_fence fences[$];
   tb_stall_fence closed[$];
 
@@ -63,6 +69,8 @@ class tb_stall_watch;
   longint covered_waited;
   longint answered_ahead;
   longint worst_latency;
+  int late_shown;
+  longint late_behind_fence;
 
   function new(tb_env test_env);
     env = test_env;
@@ -77,6 +85,8 @@ class tb_stall_watch;
     covered_waited = 0;
     answered_ahead = 0;
     worst_latency = 0;
+    late_shown = 0;
+    late_behind_fence = 0;
     clear_ports();
   endfunction
 
@@ -85,6 +95,7 @@ class tb_stall_watch;
       first_valid[c] = -1;
       was_valid[c] = 1'b0;
       was_taken[c] = 1'b0;
+      last_taken[c] = -1;
       foreach (open[c][i]) open[c][i] = 1'b0;
     end
     fences.delete();
@@ -258,6 +269,29 @@ class tb_stall_watch;
       end
     end
     if (fence.uncovered_waiting) answered_ahead++;
+    if (env.cycle - fence.last_release > 64) late_answer(c, item, fence);
+  endfunction
+
+  // a fence answered long after the responses valid at its take-effect, with the acceptance just before it
+  function void late_answer(int c, tb_item item, tb_stall_fence fence);
+    int k = 0;
+    foreach (last_taken[i]) if (last_taken[i] > last_taken[k]) k = i;
+    if (last_taken_fence[k]) late_behind_fence++;
+    if (late_shown >= 8) return;
+    late_shown++;
+    tb_log::info($sformatf(
+                 "core %0d %s handshaken in cycle %0d: valid in cycle %0d, %0d cycles after the last response valid at its take-effect was accepted. The acceptance before it was on core %0d in cycle %0d, a %s response handshaken in cycle %0d and valid from cycle %0d.",
+                 c,
+                 item.name,
+                 fence.handshake,
+                 env.cycle,
+                 env.cycle - fence.last_release,
+                 k,
+                 last_taken[k],
+                 last_taken_fence[k] ? "fence" : "translation",
+                 last_taken_handshake[k],
+                 last_taken_first[k]
+                 ));
   endfunction
 
   function void taken(int c);
@@ -266,6 +300,10 @@ class tb_stall_watch;
     if (!open[c][resp.id]) return;
     open[c][resp.id] = 1'b0;
     acceptances++;
+    last_taken[c] = env.cycle;
+    last_taken_first[c] = first_valid[c];
+    last_taken_handshake[c] = taken_cycle[c][resp.id];
+    last_taken_fence[c] = item != null && item.req.op != OP_TRANSLATE;
     foreach (fences[i])
     if (fences[i].earlier[c] && fences[i].valid_cycle < 0) begin
       fences[i].earlier[c] = 1'b0;
@@ -654,8 +692,9 @@ class tb_fence_stall_test extends tb_fence_base;
     drain({name, " after"});
   endtask
 
-  // every core toggles its ready in every cycle while lookups meet the fence
-  task toggle_pass(int form);
+  // Every core toggles its ready in every cycle while lookups meet the fence, neighbouring cores
+  // in opposite phases. A pass without a lookup handshaken at t+2 is run again on a new page.
+  task toggle_pass(int form, bit last_try, output bit measured);
     longint unsigned page;
     longint unsigned leaf;
     int space;
@@ -679,9 +718,12 @@ class tb_fence_stall_test extends tb_fence_base;
     drain({name, " warm-up"});
 
     version = flip(leaf, PTE_WRITE);
-    foreach (env.cores[c]) begin
-      watch.phase[c] = rng.below(2);
-      watch.toggle[c] = 1'b1;
+    begin
+      int flip_phase = rng.below(2);
+      foreach (env.cores[c]) begin
+        watch.phase[c] = (c + flip_phase) % 2;
+        watch.toggle[c] = 1'b1;
+      end
     end
     start = env.cycle + 6;
     fence_item = send_at(0, fence_req, name, start);
@@ -692,6 +734,7 @@ class tb_fence_stall_test extends tb_fence_base;
     ready_all();
 
     figure = take_effect(fence_item, lookups, version, last_old, seen_t1, seen_t2);
+    measured = seen_t2;
     if (fence_item.valid_cycle - fence_item.accept_cycle > toggle_valid_worst)
       toggle_valid_worst = fence_item.valid_cycle - fence_item.accept_cycle;
     if (fence_item.answer_cycle - fence_item.accept_cycle > toggle_accept_worst)
@@ -707,7 +750,7 @@ class tb_fence_stall_test extends tb_fence_base;
                  seen_t1,
                  seen_t2
                  ));
-    if (!seen_t2)
+    if (!seen_t2 && last_try)
       tb_log::error($sformatf("%s: no lookup handshaken at t+2, take-effect not measured", name));
     if (last_old < -3)
       tb_log::error($sformatf(
@@ -733,7 +776,12 @@ class tb_fence_stall_test extends tb_fence_base;
     for (int form = 0; form < FORMS && !env.hung; form++) held_pass(form, form % 4 == 0 ? long_hold : 300);
     for (int form = 0; form < FORMS && !env.hung; form++) self_pass(form, 1'b0, 400);
     for (int form = 0; form < FORMS && !env.hung; form += 5) self_pass(form, 1'b1, long_hold);
-    for (int form = 0; form < FORMS && !env.hung; form++) toggle_pass(form);
+    for (int form = 0; form < FORMS && !env.hung; form++)
+      for (int attempt = 0; attempt < 3 && !env.hung; attempt++) begin
+        bit measured;
+        toggle_pass(form, attempt == 2, measured);
+        if (measured) break;
+      end
     watch.final_check();
 
     begin
@@ -926,6 +974,8 @@ class tb_fence_stall_random_test extends tb_fence_random_test;
     tb_log::measure("fence_stall_random_covered_waits", $sformatf("%0d", watch.covered_waited));
     tb_log::measure("fence_stall_random_answered_ahead_of_uncovered", $sformatf(
                     "%0d", watch.answered_ahead));
+    tb_log::measure("fence_stall_random_late_answers_behind_a_fence_response", $sformatf(
+                    "%0d", watch.late_behind_fence));
     if (modes_used[PAST_BOUND] == 0) tb_log::error("no core held its responses past the response bound");
     if (watch.covered_waited == 0)
       tb_log::error("no fence met a covered response held on a port, nothing was tested");
