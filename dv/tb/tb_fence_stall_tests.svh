@@ -16,8 +16,7 @@ class tb_stall_fence;
   longint last_release;
   bit uncovered_waiting;
 
-  function new(tb_item fence_item, int fence_core, longint cycle, bit context_fence,
-               longint held);
+  function new(tb_item fence_item, int fence_core, longint cycle, bit context_fence, longint held);
     item = fence_item;
     core = fence_core;
     handshake = cycle;
@@ -76,7 +75,7 @@ class tb_stall_watch;
     env = test_env;
     foreach (toggle[c]) begin
       toggle[c] = 1'b0;
-      phase[c] = 0;
+      phase[c]  = 0;
     end
     held_cycles = 0;
     fence_handshakes = 0;
@@ -93,9 +92,9 @@ class tb_stall_watch;
   function void clear_ports();
     foreach (first_valid[c]) begin
       first_valid[c] = -1;
-      was_valid[c] = 1'b0;
-      was_taken[c] = 1'b0;
-      last_taken[c] = -1;
+      was_valid[c]   = 1'b0;
+      was_taken[c]   = 1'b0;
+      last_taken[c]  = -1;
       foreach (open[c][i]) open[c][i] = 1'b0;
     end
     fences.delete();
@@ -117,9 +116,9 @@ class tb_stall_watch;
   function int size_shift(page_size_e size);
     case (size)
       SIZE_64K: return 16;
-      SIZE_2M: return 21;
-      SIZE_1G: return 30;
-      default: return 12;
+      SIZE_2M:  return 21;
+      SIZE_1G:  return 30;
+      default:  return 12;
     endcase
   endfunction
 
@@ -163,7 +162,8 @@ class tb_stall_watch;
       return;
     end
 
-    foreach (env.cores[c]) if (env.vif.core_resp_valid[c] && !env.vif.core_resp_ready[c]) held = 1'b1;
+    foreach (env.cores[c])
+    if (env.vif.core_resp_valid[c] && !env.vif.core_resp_ready[c]) held = 1'b1;
     if (held) held_cycles++;
 
     foreach (env.cores[c])
@@ -172,7 +172,8 @@ class tb_stall_watch;
       offered(c);
     end
 
-    foreach (fences[i]) if (!fences[i].snapped && env.cycle >= fences[i].handshake + 2) snap(fences[i]);
+    foreach (fences[i])
+    if (!fences[i].snapped && env.cycle >= fences[i].handshake + 2) snap(fences[i]);
 
     // acceptances ahead of handshakes, because an id is free again in the cycle of its acceptance
     foreach (env.cores[c]) if (env.vif.core_resp_valid[c] && env.vif.core_resp_ready[c]) taken(c);
@@ -181,7 +182,8 @@ class tb_stall_watch;
     foreach (env.cores[c]) begin
       was_valid[c] = env.vif.core_resp_valid[c];
       was_taken[c] = env.vif.core_resp_valid[c] && env.vif.core_resp_ready[c];
-      if (toggle[c]) env.cores[c].ready_percent = (env.cycle + 1 + longint'(phase[c])) % 2 == 0 ? 100 : 0;
+      if (toggle[c])
+        env.cores[c].ready_percent = (env.cycle + 1 + longint'(phase[c])) % 2 == 0 ? 100 : 0;
     end
   endfunction
 
@@ -212,7 +214,7 @@ class tb_stall_watch;
     end
 
     // the response bound, without the cycles in which any core held a response back
-    latency = env.cycle - taken_cycle[c][resp.id] - (held_cycles - taken_held[c][resp.id]);
+    latency   = env.cycle - taken_cycle[c][resp.id] - (held_cycles - taken_held[c][resp.id]);
     allowance = env.response_bound() + (fence_handshakes - taken_fences[c][resp.id]) * walk_time();
     if (latency > worst_latency) worst_latency = latency;
     if (latency > allowance)
@@ -236,11 +238,12 @@ class tb_stall_watch;
   function void fence_offered(int c, tb_item item);
     tb_stall_fence fence = find_open(item);
     if (fence == null) begin
-      tb_log::error($sformatf("core %0d %s: answered before the watch saw its handshake", c, item.name));
+      tb_log::error($sformatf(
+                    "core %0d %s: answered before the watch saw its handshake", c, item.name));
       return;
     end
     if (!fence.snapped) snap(fence);
-    fence.valid_cycle = env.cycle;
+    fence.valid_cycle   = env.cycle;
     fence.held_to_valid = held_cycles - fence.held_mark;
 
     foreach (env.cores[k]) begin
@@ -306,16 +309,17 @@ class tb_stall_watch;
     last_taken_fence[c] = item != null && item.req.op != OP_TRANSLATE;
     foreach (fences[i])
     if (fences[i].earlier[c] && fences[i].valid_cycle < 0) begin
-      fences[i].earlier[c] = 1'b0;
+      fences[i].earlier[c]   = 1'b0;
       fences[i].last_release = env.cycle;
-      if (item != null && covers(fences[i].item.req, item.req, resp) &&
-          first_valid[c] <= fences[i].effect)
+      if (item != null && covers(
+              fences[i].item.req, item.req, resp
+          ) && first_valid[c] <= fences[i].effect)
         covered_waited++;
     end
     if (item != null && item.req.op != OP_TRANSLATE)
       for (int i = 0; i < fences.size(); i++)
       if (fences[i].item == item) begin
-        fences[i].accept_cycle = env.cycle;
+        fences[i].accept_cycle   = env.cycle;
         fences[i].held_to_accept = held_cycles - fences[i].held_mark;
         closed.push_back(fences[i]);
         fences.delete(i);
@@ -335,8 +339,9 @@ class tb_stall_watch;
     taken_fences[c][req.id] = fence_handshakes;
     handshakes++;
     if (req.op != OP_TRANSLATE) begin
-      tb_stall_fence fence = new(item, c, env.cycle, req.rs1_x0 || req.op == OP_HFENCE_GVMA,
-                                 held_cycles);
+      tb_stall_fence fence = new(
+          item, c, env.cycle, req.rs1_x0 || req.op == OP_HFENCE_GVMA, held_cycles
+      );
       fences.push_back(fence);
       fence_handshakes++;
     end
@@ -464,8 +469,7 @@ class tb_fence_stall_test extends tb_fence_base;
 
   task wait_valid(tb_item item, longint limit);
     longint start = env.cycle;
-    while (item.valid_cycle < 0 && !env.hung && env.cycle - start < limit)
-      @(posedge env.vif.clk);
+    while (item.valid_cycle < 0 && !env.hung && env.cycle - start < limit) @(posedge env.vif.clk);
   endtask
 
   task wait_until(longint cycle);
@@ -496,7 +500,7 @@ class tb_fence_stall_test extends tb_fence_base;
 
     fence_item = send(0, fence_req, name);
     drain(name);
-    idle_valid[form] = fence_item.valid_cycle - fence_item.accept_cycle;
+    idle_valid[form]  = fence_item.valid_cycle - fence_item.accept_cycle;
     idle_accept[form] = fence_item.answer_cycle - fence_item.accept_cycle;
     tb_log::measure($sformatf("fence_stall_idle_valid %s", fence_name(fence_req)), $sformatf(
                     "%0d", idle_valid[form]));
@@ -546,7 +550,8 @@ class tb_fence_stall_test extends tb_fence_base;
 
     fence_item = send(0, fence_req, name);
     wait_accepted(fence_item);
-    for (int i = 0; i < 3; i++) void'(send(2, lookup, {name, " after the fence on the holding core"}));
+    for (int i = 0; i < 3; i++)
+      void'(send(2, lookup, {name, " after the fence on the holding core"}));
     end_cycle = fence_item.accept_cycle + hold;
     while (env.cycle < end_cycle && !env.hung) begin
       for (int c = 4; c <= 6; c++)
@@ -579,7 +584,8 @@ class tb_fence_stall_test extends tb_fence_base;
     entry = watch.record(fence_item);
     if (fence_item.valid_cycle >= 0) begin
       longint after = fence_item.valid_cycle - released;
-      if (fence_item.valid_cycle >= released_unrelated) after = fence_item.valid_cycle - released_unrelated;
+      if (fence_item.valid_cycle >= released_unrelated)
+        after = fence_item.valid_cycle - released_unrelated;
       if (after > release_worst) release_worst = after;
       tb_log::info($sformatf(
                    "%s: handshake in cycle %0d, held response accepted in cycle %0d, fence valid in cycle %0d (%0d cycles after the last earlier response was accepted) and accepted in cycle %0d, the uncovered response released in cycle %0d, %0d of %0d other VM fences answered during the hold",
@@ -594,10 +600,12 @@ class tb_fence_stall_test extends tb_fence_base;
                    others.size()
                    ));
       if (fence_item.valid_cycle <= held.answer_cycle)
-        tb_log::error($sformatf("%s: answered before the held covered response was accepted", name));
+        tb_log::error($sformatf("%s: answered before the held covered response was accepted", name
+                      ));
       if (after > env.response_bound())
-        tb_log::error($sformatf(
-                      "%s: answered %0d cycles after ready rose, past the response bound", name, after));
+        tb_log::error(
+            $sformatf(
+            "%s: answered %0d cycles after ready rose, past the response bound", name, after));
     end else begin
       tb_log::error($sformatf("%s: not answered after ready rose", name));
     end
@@ -628,8 +636,14 @@ class tb_fence_stall_test extends tb_fence_base;
     take_page(form, page, leaf, space);
     fence_req = form_fence(form, page);
     lookup = request(space, page + 64'h1c0, ACC_LOAD);
-    name = $sformatf("%s, the fencing core holding %0d cycles%s", fence_name(fence_req), hold,
-                     with_translation ? " behind a covered response" : "");
+    name = $sformatf(
+        "%s, the fencing core holding %0d cycles%s",
+        fence_name(
+            fence_req
+        ),
+        hold,
+        with_translation ? " behind a covered response" : ""
+    );
     for (int c = 0; c < NUM_CORES; c++) void'(send(c, lookup, {name, " warm"}));
     drain({name, " warm-up"});
 
@@ -675,8 +689,9 @@ class tb_fence_stall_test extends tb_fence_base;
       longint after = fence_item.valid_cycle - released;
       if (after > self_release_worst) self_release_worst = after;
       if (after > env.response_bound())
-        tb_log::error($sformatf(
-                      "%s: answered %0d cycles after ready rose, past the response bound", name, after));
+        tb_log::error(
+            $sformatf(
+            "%s: answered %0d cycles after ready rose, past the response bound", name, after));
     end
     tb_log::info($sformatf(
                  "%s: handshake in cycle %0d, valid in cycle %0d, accepted in cycle %0d, ready rose in cycle %0d, %0d of %0d other VM fences answered during the hold",
@@ -721,7 +736,7 @@ class tb_fence_stall_test extends tb_fence_base;
     begin
       int flip_phase = rng.below(2);
       foreach (env.cores[c]) begin
-        watch.phase[c] = (c + flip_phase) % 2;
+        watch.phase[c]  = (c + flip_phase) % 2;
         watch.toggle[c] = 1'b1;
       end
     end
@@ -733,7 +748,7 @@ class tb_fence_stall_test extends tb_fence_base;
     drain(name);
     ready_all();
 
-    figure = take_effect(fence_item, lookups, version, last_old, seen_t1, seen_t2);
+    figure   = take_effect(fence_item, lookups, version, last_old, seen_t1, seen_t2);
     measured = seen_t2;
     if (fence_item.valid_cycle - fence_item.accept_cycle > toggle_valid_worst)
       toggle_valid_worst = fence_item.valid_cycle - fence_item.accept_cycle;
@@ -773,7 +788,8 @@ class tb_fence_stall_test extends tb_fence_base;
     long_hold = env.response_bound() + 64;
 
     for (int form = 0; form < FORMS && !env.hung; form++) idle_pass(form);
-    for (int form = 0; form < FORMS && !env.hung; form++) held_pass(form, form % 4 == 0 ? long_hold : 300);
+    for (int form = 0; form < FORMS && !env.hung; form++)
+      held_pass(form, form % 4 == 0 ? long_hold : 300);
     for (int form = 0; form < FORMS && !env.hung; form++) self_pass(form, 1'b0, 400);
     for (int form = 0; form < FORMS && !env.hung; form += 5) self_pass(form, 1'b1, long_hold);
     for (int form = 0; form < FORMS && !env.hung; form++)
@@ -976,7 +992,8 @@ class tb_fence_stall_random_test extends tb_fence_random_test;
                     "%0d", watch.answered_ahead));
     tb_log::measure("fence_stall_random_late_answers_behind_a_fence_response", $sformatf(
                     "%0d", watch.late_behind_fence));
-    if (modes_used[PAST_BOUND] == 0) tb_log::error("no core held its responses past the response bound");
+    if (modes_used[PAST_BOUND] == 0)
+      tb_log::error("no core held its responses past the response bound");
     if (watch.covered_waited == 0)
       tb_log::error("no fence met a covered response held on a port, nothing was tested");
   endtask
