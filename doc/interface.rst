@@ -334,6 +334,11 @@ eviction as well. Neither has a latency of its own beyond the response bound.
      - exactly 1
    * - Context fence, handshake to take effect
      - 2 cycles (see Take effect)
+   * - Local fence, handshake to response valid, with no response held back
+       by a core
+     - within the response bound (7 to 11 cycles were measured by
+       ``fence_stall`` in an idle block, and at most 20 under the traffic of
+       ``fence_stall_random``)
    * - Broadcast fence of any form in a tree of four instances two hops deep,
        handshake to response, with every walker busy but no other fence and
        idle links
