@@ -73,7 +73,7 @@ What is not yet done or not yet measured is listed under known issues below.
 | `dv/unit/` | unit testbenches (library, context tables, walk scheduler, walker, walk caches and L2 bank, fence unit and tree links, register header) |
 | `dv/tb/` | single-instance top-level testbench |
 | `dv/tree/` | four-instance top-level testbench (a shootdown tree two hops deep) |
-| `dv/gate/` | file list and Icarus reset check for the netlist at the reduced sizes |
+| `dv/gate/` | file list, flop models and the Icarus benches (flop comparison, reset check) for the netlist at the reduced sizes |
 | `dv/formal/` | SymbiYosys proofs of the common library, the walk scheduler, the walk request issue, the epoch registers, the shootdown link and the ack tracker |
 | `dv/model/` | C reference model, reached over DPI |
 | `dv/rumur/` | Murphi models of the fence protocol |
@@ -89,7 +89,7 @@ What is not yet done or not yet measured is listed under known issues below.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
 rumur for the models, OpenROAD-flow-scripts for synthesis and layout, and
-Icarus Verilog for the reset check of the netlist.
+Icarus Verilog 13 for the flop comparison and the reset check of the netlist.
 
 Every landing passes `bash .ci/run`, which runs `make lint`, `make elab`,
 `make test`, `make formal`, `make mutants` and `make coverage` on a clean
@@ -110,7 +110,7 @@ their jobs and how coverage and mutants reuse the runs of make test.
 | `make model` | the rumur models of the fence and tree protocols (outside CI) |
 | `make synth` | ASAP7 synthesis of `dkt_top` and slow-corner timing of the netlist (outside CI) |
 | `make pnr` | ASAP7 layout of every unit at the reduced sizes, timed at both corners (outside CI, `PNR_UNITS` to select) |
-| `make gate` | `dv/tb` smoke at the reduced sizes on the RTL and on the synthesized netlist, and the reset check from X in Icarus (outside CI) |
+| `make gate` | the flop models of `dv/gate` against the PDK's in Icarus, the `dv/tb` smoke at the reduced sizes on the RTL and on the synthesized netlist, and the reset check from X in Icarus (outside CI) |
 | `make format`, `make format-check` | Verible formatting of every SystemVerilog file, in place or as a check (outside CI) |
 
 `make gate` and `make pnr` run at the reduced sizes that the define
@@ -248,11 +248,12 @@ fails on any error that its pattern does not match.
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
 | Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The layout of `make pnr` covers the reduced sizes only, unit by unit. |
 | Layout of the whole block | The reduced block is laid out unit by unit, so the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Not every unit passes layout yet, and some have not been laid out (see Measured results). |
-| Gate-level smoke | `make gate` builds `dv/tb` on the netlist of the reduced sizes in blocks of at most 60,000 cells (`dv/gate/split_netlist`), and the smoke fails on it. Verilator 5.052 turns the sequential UDP tables of the PDK's flop models (DFFHQx4, DFFASRHQNx1) into blocking assignments, so a flop can take the value that its driving flop takes on the same edge. The first PTE read of the second request goes out one cycle late to a wrong address, and the testbench stops at its 20,000-cycle hang check. Icarus on the same netlist and the RTL both issue that read to 0x1000000240 in cycle 27, and a three-flop chain of DFFHQx4 shows the same race in Verilator alone. With only those two cells replaced by models that update with nonblocking assignments, the same build passed the smoke with the figures of the RTL. Those models are not the PDK's, so they are not part of `make gate`. |
+| Flop models of the netlist smoke | Verilator 5.052 turns the sequential UDP tables of the PDK's flop models into blocking assignments, so a flop can take the value that its driving flop takes on the same edge. The Verilator build of the netlist therefore takes its flops from `dv/gate/seq_cells.sv`, which update with nonblocking assignments. Every `make gate` first compares these models with the PDK's in Icarus and fails on a flop of the netlist that has no model. The PDK's flop models run only in the Icarus reset check. A routed netlist has not been simulated. |
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
 | Mutants | Every one of the 30 rows is enabled. Two rows are waived as equivalent, each proved by eqy at reduced sizes (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
-| Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. |
+| Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. A core that holds back the response of such a translation keeps the hold raised until it accepts it. In `bcast_stall`, a leaf whose cores held their responses for 11,240 cycles while broadcasting raised the hold 179 to 793 cycles into the stall, and the local fences of the other three instances waited at their ports until the stall ended (up to 11,162 cycles). |
+| Walker unit test `backpressure` seed 8 | A fence that poisons a walker while its commit runs stops the commit after the fills already made, and the result, loaded later because the done port is held back, carries `no_fill`. The check of `dv/unit/walk` expects no fill at all from a walk answered with `no_fill`, which is stricter than the walker's rule that nothing is filled after the poison. The same check fails on seeds 31, 33, 35, 37 and 38 of the RTL before this change of the walker, and seed 8 fails since the test no longer draws identity contexts. The fills made before the poison are covered by the fence's own kill or probe. |
 | Fence parked on an epoch floor at the top level | `floor_park` (seeds 1 to 3) steps one context's epoch about 3,930 times in 4,000 fences, one step every 28 cycles with walks that read no memory, while address fences keep one L2 bank probing in 92% of cycles. It fails because no fence is parked. Each step needs a fill from a walk that starts after the fence, and the urgent scrubber moves the floor within 1,541 cycles, so a park needs a step every 12 cycles or less (24 after an idle sweep). A park is shown only by the dkt_ctx unit test `floor_block`. The model binds a parked fence from its retry where the retry can be told apart, otherwise from its answer, and no top-level test changes a table under a parked fence. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
 
@@ -267,7 +268,7 @@ Each fails on a missing tool, report or report section.
 | `make model` | rumur (installed from apt when the script runs as root) and gcc. Each model is stopped after five minutes, and every one finished within three (`doc/fence_models.rst`). |
 | `make synth` | `FLOW_HOME` set to the flow directory of OpenROAD-flow-scripts. The last full-size run took about two hours and 3.4 GB (`doc/results.rst`). |
 | `make pnr` | `FLOW_HOME`. The block is laid out unit by unit, because about 40,000 cells is what routes on a machine of 24 GB, with `PNR_STREAMS` units (3 by default) at once. `scripts/pnr_report` prints each unit's figures and fails on a missing report or an unparsed line. Each unit's time and the run's are printed, and a whole run has not yet been made. |
-| `make gate` | `FLOW_HOME` for the synthesis of the reduced sizes and the ASAP7 cell models, Icarus Verilog for the reset check from X, and `/usr/bin/time` (Debian package time). Each smoke run is stopped after an hour, and the time and memory of the netlist build are given under Measured results. |
+| `make gate` | `FLOW_HOME` for the synthesis of the reduced sizes and the ASAP7 cell models, Icarus Verilog 13 for the flop comparison and the reset check from X, and `/usr/bin/time` (Debian package time). Each smoke run is stopped after an hour, and the time and memory of the netlist build are given under Measured results. |
 
 A release also has every feature built and no known data corruption or
 hang.
