@@ -195,16 +195,20 @@ both. The figures by unit are in `doc/results.rst`.
 `make model` on the same commit found no error in its four models, the
 largest with 1,885,342 states, in 3 minutes 16 seconds.
 
-Measured by `make gate` at the reduced sizes, run whole on the RTL before
-the kill copies of dkt_ctx and the review changes.
+Measured by `make gate` at the reduced sizes, run whole on commit 7900680,
+which predates the fixes to the walker, fence unit, context unit and walk
+scheduler listed in `doc/results.rst`. The time and memory of each step are
+given there.
 
 | Figure | Measured |
 |---|---|
-| Cells of the reduced dkt_top, macros included | 316,786 |
-| Area of the reduced dkt_top, macros included | 53,641.4 um2 |
+| Cells of the reduced dkt_top, macros included | 318,868 |
+| Area of the reduced dkt_top, macros included | 53,829.5 um2 |
 | RAM macros (fakeram7_128x64) | 40 (32 in the L2 banks, 8 in the G-TLB) |
+| Flops of the netlist | 24,537 DFFHQx4 and 11,849 DFFASRHQNx1, each with a model in `dv/gate/seq_cells.sv` |
+| Flop models against the PDK's models (Icarus) | 9 models, 100,000 cycles each, no difference |
 | `dv/tb` smoke on the RTL at the reduced sizes | passes (12 responses, 1,001 cycles, 98 memory reads) |
-| `dv/tb` smoke on the synthesized netlist | fails (see known issues), built in 874 s on two CPUs as 18 blocks, at most 1.2 GB in one process |
+| `dv/tb` smoke on the synthesized netlist | passes (12 responses, 1,001 cycles, 98 memory reads) |
 | Control outputs unknown after reset from X (Icarus) | none in 64 cycles |
 
 Measured by `make pnr` at the reduced sizes, unit by unit, printed by
