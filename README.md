@@ -196,9 +196,10 @@ both. The figures by unit are in `doc/results.rst`.
 largest with 1,885,342 states, in 3 minutes 16 seconds.
 
 Measured by `make gate` at the reduced sizes, run whole on commit 7900680,
-which predates the fixes to the walker, fence unit, context unit and walk
-scheduler listed in `doc/results.rst`. The time and memory of each step are
-given there.
+which predates the last RTL changes (the relookup hold, the eviction pause of
+the fence grant, the free-entry count of the walk scheduler, and the removal
+of the bare walk and the FIFO flush port). The time and memory of each step
+are given in `doc/results.rst`.
 
 | Figure | Measured |
 |---|---|
