@@ -557,8 +557,8 @@ class tb_fence_stall_test extends tb_fence_base;
       for (int c = 4; c <= 6; c++)
       if (env.cores[c].queue.size() == 0 && env.cores[c].in_flight() < 2)
         void'(send(c, lookup, {name, " lookup"}));
-      if (env.cores[7].idle() && others.size() < 8) begin
-        others.push_back(send(7, other_vm_fence(), {name, " other vm fence"}));
+      if (env.cores[NUM_CORES-1].idle() && others.size() < 8) begin
+        others.push_back(send(NUM_CORES - 1, other_vm_fence(), {name, " other vm fence"}));
         other_fences_sent++;
       end
       @(posedge env.vif.clk);
