@@ -11,10 +11,12 @@ Synthesis
 submodule alone, and times the netlist at 2.6 ns and the slow corner before
 placement. Only data pins are timed, because the reset still fans out
 unbuffered. ``scripts/synth_report`` prints the figures from the flow's
-reports. The last run, on commit 081d8bd, took 137 minutes of synthesis on a
-machine shared with two layout runs and six test builds, with a peak of
-3.4 GB. Its RTL has the kill copies of dkt_ctx and predates the release read
-of the RTL.
+reports. The last run, on commit 62b5a86, took 49 minutes of synthesis on a
+machine shared with three layout runs and a netlist simulation, with a peak of
+3.4 GB, and its timing step peaked at 4.7 GB. Its RTL has the release read
+and the later fixes (the relookup hold, the eviction pause of the fence grant,
+the free-entry count of the walk scheduler, the walker without its bare walk
+and the FIFO without its flush port).
 
 Worst slack is given by the unit of the endpoint, among the 20,000 worst
 endpoints of the block.
@@ -28,69 +30,74 @@ endpoints of the block.
      - Macros
      - Worst setup slack
    * - dkt_l1
-     - 677,225
-     - 87,342.0
+     - 675,256
+     - 87,262.3
      - 0
-     - +520.5 ps
+     - +458.6 ps
    * - dkt_l2
-     - 459,724
-     - 73,784.3
+     - 460,245
+     - 73,752.4
      - 64
-     - above +631.3 ps
+     - above +501.5 ps
    * - dkt_ctx
-     - 239,509
-     - 29,832.8
+     - 239,844
+     - 29,902.3
      - 0
-     - above +631.3 ps
+     - above +501.5 ps
    * - dkt_walk
-     - 140,418
-     - 19,019.6
+     - 139,441
+     - 18,786.7
      - 0
-     - above +631.3 ps
+     - above +501.5 ps
    * - dkt_vswc
-     - 116,010
-     - 13,634.1
+     - 115,659
+     - 13,522.7
      - 0
-     - above +631.3 ps
+     - above +501.5 ps
    * - dkt_gtlb
-     - 61,135
-     - 10,241.7
+     - 61,015
+     - 10,239.8
      - 8
-     - above +631.3 ps
+     - above +501.5 ps
    * - dkt_sdn
-     - 31,986
-     - 4,258.1
+     - 30,937
+     - 4,223.2
      - 0
-     - +563.7 ps
+     - above +501.5 ps
    * - dkt_wsched
-     - 30,768
-     - 3,828.9
+     - 29,646
+     - 3,711.6
      - 0
-     - above +631.3 ps
+     - above +501.5 ps
    * - dkt_sdn_relookup
-     - 1,810
-     - 259.6
+     - 2,034
+     - 275.8
      - 0
-     - above +631.3 ps
+     - above +501.5 ps
    * - dkt_scrub
      - 315
      - 41.1
      - 0
-     - above +631.3 ps
+     - above +501.5 ps
 
 The worst endpoints of that run are the ready outputs of the core request
-ports (+314.6 ps to +423.4 ps). Their path is a port-to-port path from the
-tree straps through the fence hold of dkt_sdn and the request skid of a slice,
-675 ps between the 780 ps delays of the two ports. The straps are static, so
-this path is timed only because the SDC gives every port the same delay. The
-worst flop endpoints are the miss slot registers of a slice (+520.5 ps).
+ports (+371.7 ps to +432.7 ps). Their path is a port-to-port path from the
+tree straps through the fence hold and grant of dkt_sdn and the request skid
+of a slice, 618 ps between the 780 ps delays of the two ports. The straps are
+static, so this path is timed only because the SDC gives every port the same
+delay. The worst flop endpoints are the miss slot registers of a slice
+(+458.6 ps).
 
-The run before it, on the RTL before the kill copies, had +154.8 ps on a
+The run before it, on commit 081d8bd (kill copies of dkt_ctx, before the
+release read), had 1,758,900 cells and +314.6 ps on the same port path, with
+its worst flop endpoint at +520.5 ps in the same miss slot registers.
+
+An earlier run, on the RTL before the kill copies, had +154.8 ps on a
 path from the walk commit unit through the L2 fill accept and the fill note
 into the floor check of dkt_ctx, whose kill valid was then one gate with 82
 loads (202 ps), ending at the used bits of the L1 arrays.
 
-Since the run before, the floor check of dkt_ctx reads the used bits as registered,
+Since that run, the floor check of dkt_ctx reads the used bits as registered,
 so no fill note reaches the kill. A fill accepted in the cycle of a kill that
 names its context is dropped at the L2 fill register or the G-TLB port, and
 the note still sets the used bit for the next fence. A split note of the same
