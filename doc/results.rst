@@ -307,12 +307,14 @@ Results
 ~~~~~~~
 
 The README figures come from one whole run of ``make gate`` on commit
-7900680, with ``JOBS=2`` on a machine shared with a synthesis and two layout
-runs. The netlist of that run instantiates two sequential cells, DFFHQx4
-(24,537) and DFFASRHQNx1 (11,849), and both have a model of the block's own.
-The smoke on the netlist gives the figures of the RTL (12 responses, 1,001
-cycles, 98 memory reads). The time and the largest process of each step, as
-``scripts/gate`` prints them, are listed below.
+30c80b3, with ``JOBS=2`` on a machine shared with two layout runs and a
+testbench build. The netlist of that run instantiates two sequential cells,
+DFFHQx4 (24,535) and DFFASRHQNx1 (11,849), and both have a model of the
+block's own. The smoke on the netlist gives the figures of the RTL (12
+responses, 1,001 cycles, 98 memory reads). The time and the largest process of
+each step, as ``scripts/gate`` prints them, are listed below. An earlier run,
+on commit 7900680 before the last RTL changes, passed as well with 318,868
+cells.
 
 .. list-table::
    :header-rows: 1
@@ -321,25 +323,25 @@ cycles, 98 memory reads). The time and the largest process of each step, as
      - Wall time
      - Largest process
    * - Comparison of the 9 flop models with the PDK's (Icarus)
-     - 100 s
+     - 103 s
      - 0.01 GB
    * - ``dv/tb`` build at the reduced sizes on the RTL
-     - 223 s
+     - 514 s
      - 0.3 GB
    * - Smoke on the RTL
      - under 1 s
      - 0.02 GB
    * - Synthesis of the reduced sizes
-     - 396 s
+     - 357 s
      - 1.1 GB
    * - ``dv/tb`` build on the netlist, 18 blocks
-     - 768 s
+     - 391 s
      - 1.0 GB
    * - Smoke on the netlist
      - 1 s
      - 0.03 GB
    * - Reset check (Icarus build and run)
-     - 58 s
+     - 54 s
      - 3.5 GB
 
 The routed netlist of a unit has not been simulated, and whether it could be
