@@ -467,7 +467,9 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
                  ));
   endtask
 
+  // the spans of the phase that ends are checked under the credit delays they ran with
   function void set_delays(int delays[NUM_LINKS][2]);
+    check_hold_spans("stall");
     foreach (delays[l]) tree.set_credit_delay(l, delays[l][0], delays[l][1]);
   endfunction
 
