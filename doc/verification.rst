@@ -1812,7 +1812,8 @@ Results
 ~~~~~~~
 
 The figures below come from the ``make coverage`` of one ``bash .ci/run``
-on a clean clone, 122 runs, all passing. The target reported them as met.
+on a clean clone of commit b28026a, 126 runs, all passing. The target
+reported them as met.
 
 .. list-table::
    :header-rows: 1
@@ -1823,9 +1824,9 @@ on a clean clone, 122 runs, all passing. The target reported them as met.
      - Branches
      - Share
    * - ctx
-     - 172 of 172
+     - 174 of 174
      - 100.0%
-     - 100 of 100
+     - 104 of 104
      - 100.0%
    * - dkt_top
      - 17 of 17
@@ -1843,10 +1844,10 @@ on a clean clone, 122 runs, all passing. The target reported them as met.
      - 115 of 116
      - 99.1%
    * - lib
-     - 65 of 65
+     - 66 of 66
      - 100.0%
-     - 42 of 44
-     - 95.5%
+     - 40 of 42
+     - 95.2%
    * - pte
      - 13 of 13
      - 100.0%
@@ -1858,41 +1859,44 @@ on a clean clone, 122 runs, all passing. The target reported them as met.
      - 14 of 14
      - 100.0%
    * - sdn
-     - 108 of 108
+     - 115 of 115
      - 100.0%
      - 106 of 106
      - 100.0%
    * - walk
-     - 287 of 287
+     - 273 of 277
+     - 98.6%
+     - 96 of 96
      - 100.0%
-     - 93 of 94
-     - 98.9%
    * - wc
      - 174 of 174
      - 100.0%
      - 113 of 114
      - 99.1%
    * - wsched
-     - 66 of 66
+     - 70 of 70
      - 100.0%
-     - 52 of 52
+     - 54 of 54
      - 100.0%
    * - total
-     - 1291 of 1291
-     - 100.0%
-     - 792 of 798
-     - 99.2%
+     - 1291 of 1295
+     - 99.7%
+     - 799 of 804
+     - 99.4%
 
 All four cover properties of dkt_wsched are reached, and every cover point
 of this plan is hit.
 
-The eight branch points still missed are listed in ``coverage/missed.txt``
-and are not excluded. They are the saturation arms of the age counters of
-the L2 bank and G-TLB arbiters (five points), the R-stall count of dkt_top
-(R ready was never low while a read was open), the last fallback of the 1G
-array's victim choice, and the walker step arm of a G-stage-only walk whose
-GPA is beyond the x4 range. dv/unit/walk runs only restart in the selection,
-so what the walker's other unit tests reach of that arm is not counted.
+The nine points still missed are listed in ``coverage/missed.txt`` and are
+not excluded. Five are branches: the saturation arms of the age counters of
+the L2 bank and G-TLB arbiters (three points), the R-stall count of dkt_top
+(R ready was never low while a read was open) and the last fallback of the 1G
+array's victim choice. Four are the lines of the walker step for a G-TLB hit
+on the implicit read of a VS table whose G-stage leaf denies that read. The
+runs of the selection stopped reaching them when ``dv/unit/walk restart``
+stopped drawing identity contexts, which no walk takes any more.
+dv/unit/walk runs only restart in the selection, so what the walker's other
+unit tests reach of those lines is not counted.
 
 Run time
 ~~~~~~~~
