@@ -1893,8 +1893,8 @@ the L2 bank and G-TLB arbiters (three points), the R-stall count of dkt_top
 (R ready was never low while a read was open) and the last fallback of the 1G
 array's victim choice. Four are the lines of the walker step for a G-TLB hit
 on the implicit read of a VS table whose G-stage leaf denies that read. The
-runs of the selection stopped reaching them when ``dv/unit/walk restart``
-stopped drawing identity contexts, which no walk takes any more.
+selection reached them before ``dv/unit/walk restart`` stopped drawing
+identity contexts, which changed its random draws.
 dv/unit/walk runs only restart in the selection, so what the walker's other
 unit tests reach of those lines is not counted.
 
