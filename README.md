@@ -121,8 +121,11 @@ lays it out unit by unit from one `syn/config.mk` and one
 
 ### Times
 
-Wall times of `bash .ci/run` on clean clones with an empty HOME. The
-conditions of each run are given in `doc/results.rst`.
+Wall times of `bash .ci/run` on clean clones with an empty HOME, measured on
+earlier commits with fewer tests. The conditions of each run are given in
+`doc/results.rst`. On commit b28026a, with eight CPUs shared with one layout
+run, `bash .ci/run` took 1,538 s (make test 758 s, make mutants 780 s), and
+the two-CPU time was not measured again.
 
 | Target | Eight CPUs | Two CPUs |
 |---|---|---|
@@ -152,6 +155,9 @@ figures on `MEASURE` lines.
 | 512 hfence.gvma gpa on one VMID with fills between, and another VMID's fences meanwhile | at most 2 cycles | 2 and 2 | `fence_burst` |
 | Worst lookup latency under an address fence every cycle on the same banks | within the response bound (9,472) | 274 (1.48 lookups per cycle) | `fence_stream` |
 | Epoch wraps under lookup traffic on every core, with every response and fence in its bound | no hang | 4 VS wraps (and 1 G wrap on seed 2) in about 1,030 fences | `epoch_wrap` |
+| Local fence, handshake to response valid, block idle (x0 forms, hfence.gvma with an address, VA forms, broadcast forms) | within the response bound | 7, 9, 10, 8 to 11 cycles | `fence_stall` |
+| Fences answered while cores hold responses back for up to the response bound, every fence form | no answer while a covered response waits, no loss, no hang | none answered early, each answered 4 cycles (5 for broadcast forms) after the last held response is accepted | `fence_stall`, `fence_stall_random` (seeds 1, 2) |
+| Context switches of core 0 through 162 contexts over 72 VMIDs while cores 1 to 7 fence every cycle, response latency of core 0 | within the response bound (9,664) | 301 to 305 (291 to 296 without fences), 0.99 fences per cycle | `context_evict_stream` (seeds 1 to 4) |
 | Random requests, 5% malformed PTEs, 1% AXI error responses | no mismatch, no hang | 200,000 requests, 73.7% translated, 1.05% of 83,930 read responses and 0.3% of PTE addresses with an error, no mismatch | `random` (seed 1) |
 | Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 73.5% translated, 1.2% of PTE addresses and 4.8% of 72,855 read responses with an error, no mismatch | `random` (seed 2) |
 
@@ -166,47 +172,44 @@ of four instances two hops deep (root, two children, one grandchild).
 | Random translations on every instance with broadcast and local fences of every form from every instance, 12,000 requests and 240 fences on seeds 1 and 3, 6,000 and 120 on seed 2 | no mismatch, every request within the response bound | no mismatch, no request past the bound before its growth for covering fences | `bcast_random` (seeds 1, 2, 3) |
 | Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound grown by the restart limit (19,264 to 31,936 cycles) | 671 to 1,327 | `restart_limit` |
 | Applies held by the root without their dones while broadcasts flood the tree and credits for flits up link 1 return after 64 cycles, and every fence answered afterwards | stops at 32, nothing lost, no hang | 32 for 292 and 433 cycles, every fence answered (1,970 to 2,342 cycles after the flood) | `bcast_apply_room` (seeds 1, 2) |
+| Broadcast fences of every form while the cores of one instance, or the originating cores, hold their responses back for up to 11,240 cycles, latest answer of a fence open when the stall ends | within the response bound (10,240) after the stall | 684 and 637 cycles | `bcast_stall` (seeds 1, 2) |
 
-Measured by `make coverage` (122 runs of the unit testbenches, every
+Measured by `make coverage` (126 runs of the unit testbenches, every
 `dv/tree` run and a `dv/tb` subset, merged). The figures by unit are in
 `doc/verification.rst`.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Line coverage of `rtl/` | at least 90% | 100.0% (1,291 of 1,291) |
-| Branch coverage of `rtl/` | at least 90% | 99.2% (792 of 798) |
+| Line coverage of `rtl/` | at least 90% | 99.7% (1,291 of 1,295) |
+| Branch coverage of `rtl/` | at least 90% | 99.4% (799 of 804) |
 | Cover properties and test plan cover points | every one hit | every one hit |
 
 Measured by `make synth` at full size, 2.6 ns and the slow corner, before
-placement, printed by `scripts/synth_report`, on commit 081d8bd. That
-commit has the kill copies of dkt_ctx and predates the release read of the
-RTL (renames, module splits and assertion guards), which was not
-synthesized again. `random` seed 1 gives the same cycle and read counts on
-both. The figures by unit are in `doc/results.rst`.
+placement, printed by `scripts/synth_report`, on commit 62b5a86, whose RTL
+is that of this README's commit. The figures by unit are in
+`doc/results.rst`.
 
 | Figure | Measured |
 |---|---|
-| Cells of dkt_top, macros included | 1,758,900 |
-| Area of dkt_top, macros included | 242,242.1 um2 |
+| Cells of dkt_top, macros included | 1,754,392 |
+| Area of dkt_top, macros included | 241,717.9 um2 |
 | RAM macros (fakeram7_128x64) | 72 (64 in the L2 banks, 8 in the G-TLB) |
-| Worst setup slack | +314.6 ps (no failing endpoint), a port-to-port path from `strap_i` to `core_req_ready_o` |
-| Worst setup slack at a flop | +520.5 ps, in dkt_l1 |
+| Worst setup slack | +371.7 ps (no failing endpoint), a port-to-port path from `strap_i` to `core_req_ready_o` |
+| Worst setup slack at a flop | +458.6 ps, in dkt_l1 |
 
-`make model` on the same commit found no error in its four models, the
-largest with 1,885,342 states, in 3 minutes 16 seconds.
+`make model` on commit f4ce923 found no error in its four models, the
+largest with 1,885,342 states. The longest model took 248 seconds.
 
-Measured by `make gate` at the reduced sizes, run whole on commit 7900680,
-which predates the last RTL changes (the relookup hold, the eviction pause of
-the fence grant, the free-entry count of the walk scheduler, and the removal
-of the bare walk and the FIFO flush port). The time and memory of each step
+Measured by `make gate` at the reduced sizes, run whole on commit 30c80b3,
+whose RTL is that of this README's commit. The time and memory of each step
 are given in `doc/results.rst`.
 
 | Figure | Measured |
 |---|---|
-| Cells of the reduced dkt_top, macros included | 318,868 |
-| Area of the reduced dkt_top, macros included | 53,829.5 um2 |
+| Cells of the reduced dkt_top, macros included | 317,798 |
+| Area of the reduced dkt_top, macros included | 53,801.9 um2 |
 | RAM macros (fakeram7_128x64) | 40 (32 in the L2 banks, 8 in the G-TLB) |
-| Flops of the netlist | 24,537 DFFHQx4 and 11,849 DFFASRHQNx1, each with a model in `dv/gate/seq_cells.sv` |
+| Flops of the netlist | 24,535 DFFHQx4 and 11,849 DFFASRHQNx1, each with a model in `dv/gate/seq_cells.sv` |
 | Flop models against the PDK's models (Icarus) | 9 models, 100,000 cycles each, no difference |
 | `dv/tb` smoke on the RTL at the reduced sizes | passes (12 responses, 1,001 cycles, 98 memory reads) |
 | `dv/tb` smoke on the synthesized netlist | passes (12 responses, 1,001 cycles, 98 memory reads) |
@@ -215,11 +218,20 @@ are given in `doc/results.rst`.
 Measured by `make pnr` at the reduced sizes, unit by unit, printed by
 `scripts/pnr_report`, with slack at the slow (WC) and fast (BC) corner on
 extracted parasitics. Every unit listed has every net routed and no router
-DRC violation. The hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk`
-for the run. dkt_l1_slice and dkt_walk were laid out on commit 081d8bd with
-the standing margins, and the other units on the RTL before the kill copies
-of dkt_ctx. None of the runs has the release read of the RTL.
-`doc/results.rst` gives the method.
+DRC violation. Cells are standard cells without the physical-only cells. The
+hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk` for the run.
+`doc/results.rst` gives the method. The runs were made on three RTL versions,
+and no version has been laid out whole:
+
+- dkt_l2_collect, dkt_gtlb and dkt_l2_bank on the RTL after the release read
+  (commit 3cfe6e7; dkt_l2_bank on a later commit with the same RTL for that
+  unit). The only change to these units since then sizes the G-TLB lookup age
+  from the arbiter's limit, which gives the same 4 bits.
+- dkt_l1_slice and dkt_walk on commit 081d8bd, before the release read.
+- The other units on the RTL before the kill copies of dkt_ctx.
+
+The RTL of dkt_walk, dkt_wsched, dkt_sdn_relookup and dkt_l2_probe has changed
+since their runs.
 
 | Unit | Cells | Setup WC, BC | Hold WC, BC | Hold margin | Result |
 |---|---|---|---|---|---|
@@ -230,18 +242,28 @@ of dkt_ctx. None of the runs has the release read of the RTL.
 | dkt_vswc | 7,088 | +424.1, +1,116.4 ps | +7.4, +1.7 ps | 2 ps | pass |
 | dkt_l2_front | 7,495 | +254.9, +590.4 ps | +17.6, +0.6 ps | none | pass |
 | dkt_l2_huge | 9,075 | +918.7, +1,361.3 ps | +26.0, +9.5 ps | 10 ps | pass |
-| dkt_l2_collect | 12,369 | +153.8, +541.9 ps | +19.9, -0.2 ps (1 endpoint) | 10 ps at CTS, none after global routing | fails on hold |
+| dkt_l2_collect | 13,639 | +155.9, +551.0 ps | +21.1, +10.3 ps | 10 ps | pass |
 | dkt_l1_slice | 20,957 | +372.7, +780.7 ps | +30.9, +0.2 ps | 2 ps | pass |
+| dkt_l2_bank (8 macros) | 25,521 | +244.9, +674.9 ps | +55.7, +1.7 ps | 2 ps | pass |
+| dkt_gtlb (8 macros) | 26,308 | +71.8, +576.5 ps | +52.5, +1.4 ps | 2 ps | pass |
 | dkt_walk | 29,680 | +810.4, +906.6 ps | +63.6, +7.0 ps | 10 ps | pass |
 
-An earlier run of dkt_walk with no hold margin missed hold at the fast
-corner by 5.2 ps on 42 endpoints. dkt_gtlb, dkt_l2_bank, dkt_sdn and dkt_ctx
-have not been laid out: the detailed routing of dkt_gtlb was killed when the
-machine ran out of memory (8.8 GB in that process, beside two other layout
-runs and a CI run), and the second run of dkt_l2_collect and the first of
-dkt_l2_bank were stopped in detailed routing before they ended. The standing configuration aims hold repair 2 ps above zero, and
-10 ps for dkt_walk. A margin of 20 ps stopped dkt_sdn_relookup, and 10 ps stopped
-dkt_l2_probe, at the resizer's hold buffer limit in clock tree synthesis.
+The unit runs took 4,294 s (dkt_l2_collect), 2,714 s (dkt_gtlb) and 4,116 s
+(dkt_l2_bank) beside other layouts. dkt_l2_collect missed hold at the fast
+corner by 0.2 ps on one endpoint with no margin after global routing, and
+passes with 10 ps. dkt_sdn has not finished layout. Its first run was
+killed when the machine ran out of memory, at 9.0 GB in detailed routing
+beside another layout, a synthesis and a netlist simulation. Its second run,
+on the landed RTL, was stopped in the second iteration of detailed routing
+(599 violations left at 30% of it), before it ended.
+dkt_ctx has not been laid out. Its detailed routing was killed when the
+machine ran out of memory, at 13.8 GB in that process at half of its first
+iteration, beside two other layouts and a synthesis, and two later runs were
+stopped before detailed routing to leave the memory to other runs. The
+standing configuration aims hold repair 2 ps above zero, and 10 ps for
+dkt_walk and dkt_l2_collect. A margin of 20 ps stopped dkt_sdn_relookup, and
+10 ps stopped dkt_l2_probe, at the resizer's hold buffer limit in clock tree
+synthesis.
 
 ## Known issues
 
@@ -257,7 +279,7 @@ fails on any error that its pattern does not match.
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
 | Mutants | Every one of the 30 rows is enabled. Two rows are waived as equivalent, each proved by eqy at reduced sizes (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
-| Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. A core that holds back the response of such a translation keeps the hold raised until it accepts it. In `bcast_stall`, a leaf whose cores held their responses for 11,240 cycles while broadcasting raised the hold 179 to 793 cycles into the stall, and the local fences of the other three instances waited at their ports until the stall ended (up to 11,162 cycles). |
+| Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. A core that holds back the response of such a translation keeps the hold raised until it accepts it. In `bcast_stall`, a leaf whose cores held their responses for 11,240 cycles while broadcasting raised the hold within the stall, and the local fences of the other three instances waited at their ports until the stall ended (up to 11,123 cycles on seed 1). |
 | Walker unit test `backpressure` seed 8 | A fence that poisons a walker while its commit runs stops the commit after the fills already made, and the result, loaded later because the done port is held back, carries `no_fill`. The check of `dv/unit/walk` expects no fill at all from a walk answered with `no_fill`, which is stricter than the walker's rule that nothing is filled after the poison. The same check fails on seeds 31, 33, 35, 37 and 38 of the RTL before this change of the walker, and seed 8 fails since the test no longer draws identity contexts. The fills made before the poison are removed by the fence's own kill or probe, as every entry filled before a fence is, and the unit test does not check that. |
 | Fence parked on an epoch floor at the top level | `floor_park` (seeds 1 to 3) steps one context's epoch about 3,930 times in 4,000 fences, one step every 28 cycles with walks that read no memory, while address fences keep one L2 bank probing in 92% of cycles. It fails because no fence is parked. Each step needs a fill from a walk that starts after the fence, and the urgent scrubber moves the floor within 1,541 cycles, so a park needs a step every 12 cycles or less (24 after an idle sweep). A park is shown only by the dkt_ctx unit test `floor_block`. The model binds a parked fence from its retry where the retry can be told apart, otherwise from its answer, and no top-level test changes a table under a parked fence. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
