@@ -45,7 +45,8 @@ export CORE_MARGIN = 10
 export PLACE_DENSITY = 0.55
 
 # Hold is repaired on estimated wires, and routed wires at the fast corner come out a few ps short
-# of that (0.3 ps in dkt_sdn_relookup, 5.2 ps in dkt_walk, 0.2 ps in dkt_l2_collect), so the repair
-# aims above zero. A wide margin on every unit makes the resizer run out of hold buffers on small
-# units whose inputs reach flops directly, so only dkt_walk and dkt_l2_collect get 10 ps.
-export HOLD_SLACK_MARGIN = $(if $(filter dkt_walk dkt_l2_collect,$(DKT_UNIT)),10,2)
+# of that (0.3 ps in dkt_sdn_relookup, 5.2 ps in dkt_walk, 0.2 ps in dkt_l2_collect, 3.4 ps in
+# dkt_sdn), so the repair aims above zero. A wide margin on every unit makes the resizer run out of
+# hold buffers on small units whose inputs reach flops directly, so only the large units that
+# missed get 10 ps.
+export HOLD_SLACK_MARGIN = $(if $(filter dkt_walk dkt_l2_collect dkt_sdn,$(DKT_UNIT)),10,2)

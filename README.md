@@ -220,13 +220,14 @@ Measured by `make pnr` at the reduced sizes, unit by unit, printed by
 extracted parasitics. Every unit listed has every net routed and no router
 DRC violation. Cells are standard cells without the physical-only cells. The
 hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk` for the run.
-`doc/results.rst` gives the method. The runs were made on three RTL versions,
+`doc/results.rst` gives the method. The runs were made on four RTL versions,
 and no version has been laid out whole:
 
 - dkt_l2_collect, dkt_gtlb and dkt_l2_bank on the RTL after the release read
   (commit 3cfe6e7; dkt_l2_bank on a later commit with the same RTL for that
   unit). The only change to these units since then sizes the G-TLB lookup age
   from the arbiter's limit, which gives the same 4 bits.
+- dkt_sdn on the landed RTL.
 - dkt_l1_slice and dkt_walk on commit 081d8bd, before the release read.
 - The other units on the RTL before the kill copies of dkt_ctx.
 
@@ -247,15 +248,17 @@ since their runs.
 | dkt_l2_bank (8 macros) | 25,521 | +244.9, +674.9 ps | +55.7, +1.7 ps | 2 ps | pass |
 | dkt_gtlb (8 macros) | 26,308 | +71.8, +576.5 ps | +52.5, +1.4 ps | 2 ps | pass |
 | dkt_walk | 29,680 | +810.4, +906.6 ps | +63.6, +7.0 ps | 10 ps | pass |
+| dkt_sdn | 34,376 | +200.8, +596.9 ps | +52.3, -1.4 ps (1 endpoint) | 2 ps | fails on hold |
 
 The unit runs took 4,294 s (dkt_l2_collect), 2,714 s (dkt_gtlb) and 4,116 s
 (dkt_l2_bank) beside other layouts. dkt_l2_collect missed hold at the fast
 corner by 0.2 ps on one endpoint with no margin after global routing, and
-passes with 10 ps. dkt_sdn has not finished layout. Its first run was
-killed when the machine ran out of memory, at 9.0 GB in detailed routing
-beside another layout, a synthesis and a netlist simulation. Its second run,
-on the landed RTL, was stopped in the second iteration of detailed routing
-(599 violations left at 30% of it), before it ended.
+passes with 10 ps. dkt_sdn was laid out on the landed RTL (commit 6606c0e)
+in 5,174 s and misses hold at the fast corner by 1.4 ps on one endpoint. Its
+repair margin is now 10 ps, as for dkt_l2_collect, and that has not been run.
+An earlier run of dkt_sdn was killed when the machine ran out of memory, at
+9.0 GB in detailed routing beside another layout, a synthesis and a netlist
+simulation.
 dkt_ctx has not been laid out. Its detailed routing was killed when the
 machine ran out of memory, at 13.8 GB in that process at half of its first
 iteration, beside two other layouts and a synthesis, and two later runs were
