@@ -94,54 +94,37 @@ module tb_regs;
     end
   endtask
 
+  // every member of an enum, by its name less its first skip characters
+  /* verilator lint_off DECLFILENAME */
+  class enum_members #(
+    type T = req_op_e
+  );
+    static function void expect_all(ref int values[string], input int skip);
+      T member = member.first();
+      string name;
+      forever begin
+        name = member.name();
+        values[name.substr(skip, name.len()-1)] = int'(member);
+        if (member == member.last()) break;
+        member = member.next();
+      end
+    endfunction
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
   // Every member of the port enums is expected, so that a member added to dkt_pkg must also
   // reach the header.
   task automatic enum_values();
-    req_op_e op;
-    access_e access;
-    resp_status_e status;
-    page_size_e size;
-    sdn_msg_e msg;
-    string name;
-
-    op = op.first();
-    forever begin
-      expected[op.name()] = int'(op);
-      if (op == op.last()) break;
-      op = op.next();
-    end
-
-    access = access.first();
-    forever begin
-      expected[access.name()] = int'(access);
-      if (access == access.last()) break;
-      access = access.next();
-    end
-
-    status = status.first();
-    forever begin
-      expected[status.name()] = int'(status);
-      if (status == status.last()) break;
-      status = status.next();
-    end
+    enum_members#(req_op_e)::expect_all(expected, 0);
+    enum_members#(access_e)::expect_all(expected, 0);
+    enum_members#(resp_status_e)::expect_all(expected, 0);
 
     // a combined page is at most 1 GiB, so SIZE_512G never reaches the response
-    size = size.first();
-    forever begin
-      if (size != SIZE_512G) expected[size.name()] = int'(size);
-      if (size == size.last()) break;
-      size = size.next();
-    end
+    enum_members#(page_size_e)::expect_all(expected, 0);
+    expected.delete("SIZE_512G");
 
     // the header drops the SDN_ prefix of the message names
-    msg = msg.first();
-    forever begin
-      name = msg.name();
-      name = name.substr(4, name.len() - 1);
-      expected[name] = int'(msg);
-      if (msg == msg.last()) break;
-      msg = msg.next();
-    end
+    enum_members#(sdn_msg_e)::expect_all(expected, 4);
   endtask
 
   task automatic package_values();
