@@ -130,6 +130,21 @@ valid bits and payloads of every core port in that cycle, so a core must
 never derive its valid or payload from ready. A fence offered while another
 core is granted sees ready low and must stay valid.
 
+``core_req_ready_o`` is low in the first cycle after reset. After that, ready
+for a translation is low only while the slice holds two translations that
+have not left its first stage, one in the first stage and one in a skid
+register. The first stage keeps its translation while the slice resolves a
+new context for it (with an eviction when a context table is full) and while
+the second stage is occupied. The second stage keeps an L1 hit, an identity
+answer or an address-check fault until the response port takes it, which can
+be after up to nine other responses of that core, and a miss until one of the
+eight miss slots of the slice is free. A translation leaves the first stage
+before it is answered, so ready for a translation rises at most one cycle
+after the response bound of the translation in the first stage has run out,
+and it is never low for longer than the response bound. Ready for a fence is
+the grant of the fence unit, and the wait for it is bounded under Fence
+admission.
+
 Request ids are per core. A core must not offer an id that is still
 outstanding, that is, handshaken and not yet answered by an accepted
 response. An id becomes free in the cycle in which its response is accepted
@@ -342,7 +357,8 @@ eviction as well. Neither has a latency of its own beyond the response bound.
    * - Broadcast fence of any form in a tree of four instances two hops deep,
        handshake to response, with every walker busy but no other fence and
        idle links
-     - at most 64 cycles
+     - at most 64 cycles (see Response time of a broadcast fence for the
+       bound of other tree shapes)
 
 A cold walk in any other mode makes exactly the reads of a two-stage walk
 with no walk cache, in which the G-stage walk is repeated for every
@@ -631,33 +647,54 @@ The fence unit takes at most one fence per cycle. It grants in rotation
 among the eight cores, the retry of a parked fence and the applies from the
 tree, so a fence that stays eligible is taken after at most nine others. A
 core fence is eligible only while every condition below holds. Fences already
-taken, applies of broadcast fences and their acks go on regardless.
+taken, applies of broadcast fences and their acks go on regardless. The last
+column gives how long each condition can keep a fence waiting while every
+core accepts its responses and memory answers within the response bound's M.
+These waits are derived from the RTL and have not been measured one by one.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 30 22 48
 
    * - Condition
      - Applies to
+     - Longest wait
    * - The restart hold is low
      - every core fence
-   * - No context eviction waits for the fence pipeline, which withholds
-       the grant for one cycle and never in two cycles in a row
+     - Until every translation that raised the hold has been answered (see
+       Restart hold).
+   * - No context eviction waits for the fence pipeline
      - every fence, the retry and the applies from the tree included
+     - 1 cycle, never in two cycles in a row.
    * - A broadcast tag is free (16 per instance)
      - fences with ``broadcast`` set
+     - Until one of the instance's open broadcast fences has completed in
+       the tree (see Response time of a broadcast fence).
    * - Fewer than 16 applied fences wait for their completion, counting the
        two in the fence pipeline
      - every fence
+     - Until the oldest applied fence completes. With every core accepting
+       its responses it waits only for its own probes (the last two rows).
    * - Fewer than 4 fences are parked on a floor, counting the two in the
        fence pipeline
      - every fence but the retry
+     - Until a parked fence is applied. The floor that parked it moves
+       within two urgent sweeps of the scrubber, 2 x 1,542 cycles from the
+       park. The parked fences are retried one at a time, at most 27 cycles
+       apart (the retry gap of 16 cycles, the rotation and the fence
+       pipeline), so one is applied at most 27 cycles after the floor moves.
    * - The L2 takes a probe two cycles later, and fewer than 8 address
        fences wait for their L2 probes, counting the two in the pipeline
      - sfence.vma and hfence.vvma with an address
+     - Until enough queued probes finish. Each L2 bank gives its oldest
+       probe at least every other cycle, so the L2 finishes its oldest probe
+       within 4 cycles and each later one within 2 cycles of the one before.
    * - The G-TLB takes a probe two cycles later, and fewer than 8 fences
        wait for their G-TLB probes, counting the two in the pipeline
      - hfence.gvma with an address
+     - Until enough queued probes finish. A probe reads one G-TLB set for
+       each G leaf size that the fenced VMIDs hold (at most four), at least
+       every other cycle, and finishes 2 cycles after its last read.
 
 Restart hold
    The hold is raised while, in any instance of the tree, a walk has been
@@ -672,9 +709,18 @@ Restart hold
    their ports until it accepts the response. In the
    instance that raised the hold it takes effect in the cycle after the
    restart or the handshake of the L2 lookup that reached the limit. In the
-   other instances it takes effect within 4 cycles per link hop plus the time
-   that each hop waits for a response-class credit, which is 16 cycles in a
-   tree two hops deep with credits returned at once.
+   other instances it takes effect within 4 cycles per link hop, plus the
+   flit delay of each link and the time that each hop waits for a
+   response-class credit, which is 16 cycles in a tree two hops deep with
+   links without delay. A fall travels the same way.
+
+   While every core accepts its responses, the hold falls once every
+   translation that raised it has been answered, which is within the
+   response bound of that translation. The bound grows by one walk time for
+   each covering fence that takes effect while the hold is high. Such a
+   fence can only be one taken before the hold reached its instance, the
+   retry of a parked fence, or the apply of a broadcast fence already in the
+   tree (at most 16 open per instance), so the number of them is bounded.
 
 Requests that meet
 ------------------
@@ -710,9 +756,29 @@ order.
      - The walk restarts from its root, or, covered after its last read,
        answers and fills nothing (see Fills). A reached translation is looked
        up again.
+   * - A fence and a page-table read of a walk that it covers
+     - A read already offered on AR stays offered until it is accepted, and
+       its beat is accepted and discarded. The walk then reads again from its
+       root under the same id. A read that has not been offered yet is not
+       offered.
    * - A fill and a fence of its page
      - The fill is dropped when its walk read an entry before the fence took
-       effect. A walk that made all of its reads after that may fill.
+       effect. A walk that made all of its reads after that may fill. A fill
+       that reaches an array in the cycle in which a covering fence takes
+       effect is dropped as well.
+   * - Fills of two walks into one L2 set or the 1G array, from one core or
+       from several
+     - Each fill reads the set before it writes. A fill replaces a live
+       entry that one lookup could hit together with it (same page, size and
+       VMID, and the same context unless either is global), and any other
+       fill takes an invalid or dead entry before a replacement victim.
+       Fills are written in the order in which their walks commit, and that
+       order is free. At the ports this shows only as which later lookups
+       hit, and two fills of one key from different table versions follow
+       Table changes.
+   * - A background sweep and lookups, fills or probes of one set
+     - No effect at the ports other than latency. The sweep removes only
+       entries whose epochs are no longer current.
    * - Two or more fences offered in one cycle, from any cores and the tree
      - Taken one per cycle in rotation, and their order is free. Each is
        bounded from its own handshake, and each is answered once complete,
@@ -752,9 +818,27 @@ order.
        fence is in the first, so a handshaken fence keeps its two-cycle
        timing. A fence offered while an eviction waits can see ready low for
        one cycle (see Fence admission).
+   * - Context resolves of several slices
+     - Served one at a time in rotation, and their order is free.
    * - Reads of different AXI ids
-     - Data may return in any order. Each id has at most one read
-       outstanding.
+     - The block offers the reads of different walkers in any order, which
+       need not follow the order of the requests that caused them. Data may
+       return in any order. Each id has at most one read outstanding.
+   * - Reads of one address under several ids
+     - Each is answered on its own id, in any order. Walks of two contexts
+       that share a table page can read the same entry at once.
+   * - A read and the beat of the previous read of its id
+     - The block offers a read with an id at the earliest in the cycle in
+       which the beat of that id's previous read is accepted.
+   * - Requests of an instance and of its children on the way to the root
+     - Forwarded and, at the root, ordered in rotation among the instance's
+       own queue and its two down-ports. Their order is free, and every
+       instance applies them in the root's order.
+   * - A response-class and a request-class flit ready for one link
+     - The response goes first. Their order on the way is free (see Link
+       delay).
+   * - A credit pulse and a flit of its class on one link in one cycle
+     - Both count. The pulse cannot pay for the flit of that cycle.
    * - An AXI error response
      - The walk that issued the read ends with an access fault, fills
        nothing, and answers every request attached to it with that fault.
@@ -846,12 +930,38 @@ class. A sender starts with SDN_CREDITS (4) credits per class after reset,
 spends one for every flit of that class and never sends a flit without a
 credit. A receiver buffers up to SDN_CREDITS request-class flits and consumes
 response-class flits on arrival. Flit and credit outputs are registered, so a
-flit is valid in the cycle after the sender decides to send it, and a credit
-pulse received in cycle c can pay for a flit in cycle c + 1 at the earliest.
+flit is valid in the cycle after the sender decides to send it. A credit
+pulse received in cycle c is counted at the end of that cycle, so the flit
+that it pays for is valid on the sender's port in cycle c + 2 at the
+earliest.
 
-The wiring of a link may delay the credit pulses, provided that it loses,
-adds and merges none and is reset with the instances. The latency figures of
-this document assume links without delay.
+The block returns a response-class credit in the cycle after the flit
+arrives, and a request-class credit in the cycle after the flit leaves its
+receive buffer. A request or apply leaves the buffer only as the tree
+protocol below allows, so request-class credits can be held for as long as
+the receiver's own children hold theirs. A partner on a link that is not an
+instance of the block must keep the same rules: it never sends a flit
+without a credit, it consumes every response-class flit in the cycle of its
+arrival and returns that credit without waiting for any other flit, and it
+returns a request-class credit only after the flit has left its buffer. It
+may keep request-class flits and their credits for any time, which stalls
+the request class of that link only.
+
+Link delay
+   The wiring between two instances may delay flits and credit pulses by any
+   number of cycles, and the delay may vary, provided that the link loses,
+   adds, duplicates and merges none of them, keeps the flits of each class in
+   the order sent, delivers at most one flit, and one pulse per credit bit,
+   in a cycle, and is reset with the instances. The order between flits of
+   the two classes may change on the way. No flit depends on an earlier flit
+   of the other class on the same link, because a done goes down a link only
+   after the child has acked the apply that it names. Delays change no
+   outcome, only latency and throughput. The latency figures of this
+   document assume links without delay. The four-instance testbench delays
+   credit pulses by up to 64 cycles (``bcast_backpressure``,
+   ``bcast_flood``, ``bcast_stall`` and ``bcast_apply_room``) but never
+   delays flits, so flit delay and a change of class order on the way have
+   not been tested.
 
 .. list-table:: Messages
    :header-rows: 1
@@ -975,6 +1085,48 @@ Tree protocol
    most 32 applies between taking them and forwarding their dones, and stops
    taking applies while it has no room, which stops its parent through the
    credits.
+
+Response time of a broadcast fence
+   Let D be the depth of the tree (the number of links on the longest path
+   from the root to an instance, at most 7), d the depth of the origin and
+   F the flit delay of every link (0 for direct wiring). When no other fence
+   is in the tree or offered to a fence unit on the way, every link holds
+   its credits, every core accepts its responses and no other response waits
+   at the origin's port, the response of a broadcast fence is valid at the
+   origin at most
+
+   T = 2 x (d + D) x (2 + F) + 10 + P
+
+   cycles after its handshake, whatever the walkers are doing, because a
+   walk that the fence covers restarts and is not waited for. The request
+   crosses d links up, the apply D links down to the deepest instance, its
+   ack D links back up and the done d links down to the origin, 2 + F
+   cycles each. The root takes the request in 1 cycle, an instance acks 6
+   cycles after it takes the apply (grant, the two fence stages, drain and
+   report), and the origin's response is valid 3 cycles after the done
+   reaches it. P is 0 for the forms without an address. For the forms with
+   an address it is the time by which the probes of the slowest instance
+   outlast its drain, 3 cycles for the L2 probe of sfence.vma and
+   hfence.vvma, and 1 + s cycles for the G-TLB probe of hfence.gvma, where s
+   is the number of G leaf sizes that the fenced VMIDs hold in that instance.
+   These values hold for idle arrays. An aged fill, scrub set or lookup can
+   take the array cycle ahead of a probe read, which adds a cycle for each
+   read. T is reached when an instance other than the origin sits at depth D. An
+   instance used alone answers in 8 + P cycles.
+
+   In the tested tree (D = 2, F = 0) T is 18 + P for an origin at the root,
+   22 + P at depth 1 and 26 + P at depth 2, and ``bcast_walkers_busy``
+   measured 18 to 25 cycles over every form and origin. With links without
+   delay and P at most 5, T meets the 64-cycle target of the specification
+   for every origin in a tree of depth 6 or less. A chain of eight instances
+   (D = 7) can exceed it for an origin at depth 6 or 7.
+
+   Contention adds to T. Each fence that a fence unit on the way grants ahead
+   of the apply adds a cycle (at most nine in each instance), and so does
+   each response that the origin's port takes ahead of the fence's response
+   (at most nine). A parked apply, probes queued ahead and responses held
+   back by cores add their own waits (see Fence admission and Old answers
+   after retirement).
 
 Protocol errors
    A flit whose message does not belong to its class and direction, an ack
