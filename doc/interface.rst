@@ -275,7 +275,9 @@ multi-bit flit or strap field has a ``_WIDTH`` macro beside its ``_LSB``
 macro, and ``DKT_FLIT_WIDTH`` and ``DKT_STRAP_WIDTH`` give the whole flit and
 strap.
 ``dv/unit/regs`` checks each of them against ``dkt_pkg`` in both directions,
-and fails on any macro of the header that it does not check.
+and fails on any macro of the header that it does not check. It also checks
+every value outside the flit, credit and strap layouts against the C
+reference model, the permission bits through translations of the model.
 
 .. list-table::
    :header-rows: 1

@@ -4,6 +4,8 @@ module tb_regs;
   import "DPI-C" function int dkt_regs_count();
   import "DPI-C" function string dkt_regs_name(int index);
   import "DPI-C" function int dkt_regs_value(int index);
+  import "DPI-C" function int dkt_regs_model_check();
+  import "DPI-C" function int dkt_regs_model_compared();
 
   localparam string HEADER = "include/dkt_regs.h";
 
@@ -269,7 +271,13 @@ module tb_regs;
       errors++;
     end
 
+    // the port encodings once more against the reference model, which is written from the
+    // interface specification and not from dkt_pkg
+    errors += dkt_regs_model_check();
+
     $display("MEASURE header values checked: %0d", dkt_regs_count());
+    $display("MEASURE header values checked against the reference model: %0d",
+             dkt_regs_model_compared());
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
