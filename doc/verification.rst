@@ -1261,7 +1261,11 @@ Unit testbenches
        credit bits of ``dkt_pkg``, in both directions, so a value missing from
        either side also fails. A field that the header names by one ``_BIT``
        macro must be one bit wide in ``dkt_pkg``. The test also reads the
-       header text and fails on a macro that it does not check.
+       header text and fails on a macro that it does not check. The 33
+       values outside the flit, credit and strap layouts are compared once
+       more with the C reference model, the exception codes through its
+       cause function and the permission bits through its translations of
+       four Sv39 leaves that differ in one permission each.
 
 Formal
 ------
