@@ -140,10 +140,11 @@ answer or an address-check fault until the response port takes it, which can
 be after up to nine other responses of that core, and a miss until one of the
 eight miss slots of the slice is free. A translation leaves the first stage
 before it is answered, so ready for a translation rises at most one cycle
-after the response bound of the translation in the first stage has run out,
-and it is never low for longer than the response bound. Ready for a fence is
-the grant of the fence unit, and the wait for it is bounded under Fence
-admission.
+after the response bound of the translation in the first stage has run out.
+It is therefore never low for longer than the response bound, under the
+bound's conditions and without the cycles that the bound leaves out. Ready
+for a fence is the grant of the fence unit, and the wait for it is bounded
+under Fence admission.
 
 Request ids are per core. A core must not offer an id that is still
 outstanding, that is, handshaken and not yet answered by an accepted
@@ -958,7 +959,13 @@ Link delay
    the two classes may change on the way. No flit depends on an earlier flit
    of the other class on the same link, because a done goes down a link only
    after the child has acked the apply that it names. Delays change no
-   outcome, only latency and throughput. The latency figures of this
+   outcome, only latency and throughput. A credit goes round a loop of at
+   least 3 + F + G cycles in the response class and 4 + F + G in the request
+   class, where F is the flit delay and G the credit delay, because the
+   receiver returns the credit one cycle after it frees the entry and the
+   sender counts it at the end of the cycle it arrives. SDN_CREDITS credits
+   therefore carry a flit every cycle while F + G is 0, and at most
+   SDN_CREDITS flits per loop otherwise. The latency figures of this
    document assume links without delay. The four-instance testbench delays
    credit pulses by up to 64 cycles (``bcast_backpressure``,
    ``bcast_flood``, ``bcast_stall`` and ``bcast_apply_room``) but never
