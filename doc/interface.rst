@@ -130,21 +130,20 @@ valid bits and payloads of every core port in that cycle, so a core must
 never derive its valid or payload from ready. A fence offered while another
 core is granted sees ready low and must stay valid.
 
-``core_req_ready_o`` is low in the first cycle after reset. After that, ready
-for a translation is low only while the slice holds two translations that
-have not left its first stage, one in the first stage and one in a skid
-register. The first stage keeps its translation while the slice resolves a
-new context for it (with an eviction when a context table is full) and while
-the second stage is occupied. The second stage keeps an L1 hit, an identity
-answer or an address-check fault until the response port takes it, which can
-be after up to nine other responses of that core, and a miss until one of the
-eight miss slots of the slice is free. A translation leaves the first stage
-before it is answered, so ready for a translation rises at most one cycle
-after the response bound of the translation in the first stage has run out.
-It is therefore never low for longer than the response bound, under the
-bound's conditions and without the cycles that the bound leaves out. Ready
-for a fence is the grant of the fence unit, and the wait for it is bounded
-under Fence admission.
+Apart from the first cycle after reset (see Reset), ready for a translation is
+low only while the slice holds two translations that have not left its first
+stage, one in the first stage and one in a skid register. The first stage
+keeps its translation while the slice resolves a new context for it (with an
+eviction when a context table is full) and while the second stage is occupied.
+The second stage keeps an L1 hit, an identity answer or an address-check fault
+until the response port takes it, which can be after up to nine other
+responses of that core, and a miss until one of the eight miss slots of the
+slice is free. A translation leaves the first stage before it is answered, so
+ready for a translation rises at most one cycle after the response bound of
+the translation in the first stage has run out. It is therefore never low for
+longer than the response bound, under the bound's conditions and without the
+cycles that the bound leaves out. Ready for a fence is the grant of the fence
+unit, and the wait for it is bounded under Fence admission.
 
 Request ids are per core. A core must not offer an id that is still
 outstanding, that is, handshaken and not yet answered by an accepted
@@ -1106,22 +1105,21 @@ Response time of a broadcast fence
 
    T = 2 x (d + D) x (2 + F) + 10 + P
 
-   cycles after its handshake, whatever the walkers are doing, because a
-   walk that the fence covers restarts and is not waited for. The request
-   crosses d links up, the apply D links down to the deepest instance, its
-   ack D links back up and the done d links down to the origin, 2 + F
-   cycles each. The root takes the request in 1 cycle, an instance acks 6
-   cycles after it takes the apply (grant, the two fence stages, drain and
-   report), and the origin's response is valid 3 cycles after the done
-   reaches it. P is 0 for the forms without an address. For the forms with
-   an address it is the time by which the probes of the slowest instance
-   outlast its drain, 3 cycles for the L2 probe of sfence.vma and
-   hfence.vvma, and 1 + s cycles for the G-TLB probe of hfence.gvma, where s
-   is the number of G leaf sizes that the fenced VMIDs hold in that instance.
-   These values hold for idle arrays. An aged fill, scrub set or lookup can
-   take the array cycle ahead of a probe read, which adds a cycle for each
-   read. T is reached when an instance other than the origin sits at depth D. An
-   instance used alone answers in 8 + P cycles.
+   cycles after its handshake, whatever the walkers are doing, because a walk
+   that the fence covers restarts and is not waited for. The request crosses d
+   links up, the apply D links down to the deepest instance, its ack D links
+   back up and the done d links down to the origin, 2 + F cycles each. The
+   root takes the request in 1 cycle, an instance acks 6 cycles after it takes
+   the apply (grant, the two fence stages, drain and report), and the origin's
+   response is valid 3 cycles after the done reaches it. P is 0 for the forms
+   without an address. For the forms with an address it is the time by which
+   the probes of the slowest instance outlast its drain, 3 cycles for the L2
+   probe of sfence.vma and hfence.vvma, and 1 + s cycles for the G-TLB probe
+   of hfence.gvma, where s is the number of G leaf sizes that the fenced VMIDs
+   hold in that instance. These values hold for idle arrays. An aged fill,
+   scrub set or lookup can take the array cycle ahead of a probe read, which
+   adds a cycle for each read. T is reached when an instance other than the
+   origin sits at depth D. An instance used alone answers in 8 + P cycles.
 
    In the tested tree (D = 2, F = 0) T is 18 + P for an origin at the root,
    22 + P at depth 1 and 26 + P at depth 2, and ``bcast_walkers_busy``
