@@ -1731,6 +1731,87 @@ arrival instead of on the pop, an ack that waits for an absent child, a
 done offered to an absent child, and a table slot freed before the done of
 the second child. These were run by hand and are not part of the target.
 
+Mutants
+-------
+
+Each row of ``dv/mutants/table.tsv`` is a deliberate one-line fault in the
+RTL, given as the old and new text of the line and the test that must fail
+on it. ``make mutants`` applies every enabled row to its own copy of the
+repository, never to the product, and a row counts as killed only when its
+test fails there after passing unmutated. A build error, a wall-clock
+time-out or a test that fails unmutated fails the target. A testbench's own
+cycle watchdog is a failure of the test and counts as a kill.
+
+The table holds 36 rows, all enabled. Thirty were drawn by
+``scripts/draw_mutants``, which picks lines at random across the units, half
+of them in control logic, and a fault for each from a fixed list of
+operators. M30 left the table because it does not build, and M31 was drawn
+in its place. M16, M17 and M19 are proved equivalent by eqy, and the README
+lists the sizes of those proofs.
+
+Rows M32 to M37 were placed by hand on lines that changed after the draw, and
+are not part of the drawn sample. Each one plants a plausible design error
+and is killed by a unit test. The first error of each run is given below,
+and for M36 and M37, where an assertion of the RTL stops the run, the first
+error of the testbench's own checks is taken from a rerun of the same model
+with ``+verilator+error+limit+100000``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 30 16 26
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - First error
+   * - M32
+     - dkt_sdn, grant eligibility
+     - A fence is granted in the cycle of an eviction request.
+     - sdn evict_withhold, seed 16
+     - The testbench reports a grant beside an eviction request at cycle 6,
+       then NoGrantForEviction fires.
+   * - M33
+     - dkt_ctx_resolve, evict_stalled
+     - The eviction request is raised when the second fence stage is free
+       instead of when a fence occupies it.
+     - ctx evict_fence_stream, seed 23
+     - A resolve behind the fence stream does not finish within its bound
+       (cycle 4,632).
+   * - M34
+     - dkt_ctx_resolve, alive_q reset
+     - The alive flop resets to 1, so the resolve ready follows a request
+       held across reset.
+     - ctx reset_traffic, seed 21
+     - The testbench sees an output active during reset.
+   * - M35
+     - dkt_sdn_relookup, at_limit
+     - The relookup hold is decoded from the registered count, one cycle
+       late.
+     - sdn relookup, seed 15
+     - The hold is low in the cycle after the third lookup of one slot
+       (cycle 7), then HoldMatchesCounts fires.
+   * - M36
+     - dkt_wsched_merge, free-entry count
+     - The count of free entries below an entry wraps at 8 instead of
+       saturating at LANES.
+     - wsched merge_random, seeds 1 and 2
+     - FreeGrantOneHot fires at cycle 5. The testbench finds 8 pending
+       references against 4 in its model at cycle 7.
+   * - M37
+     - dkt_walk_step, check_read
+     - A VS read step is not presented to dkt_pte as valid, so the walk
+       decides on the previous PTE result.
+     - walk count, seed 1
+     - PteStageAligned fires at cycle 52. The testbench sees a wrong read
+       address at cycle 55.
+
+Each placed row was run alone with ``scripts/run_mutants --only``, JOBS=2
+and ccache disabled, on a machine shared with other builds. The mutated
+build took 27 s to 52 s (M32 27 s, M33 47 s, M34 52 s, M35 28 s, M36 33 s,
+M37 51 s), and every test run took under a second except evict_fence_stream
+(7 s). A whole ``make mutants`` with these rows has not been run.
+
 Coverage
 --------
 
