@@ -380,6 +380,40 @@ layout. ``scripts/pnr_report`` prints these figures for one unit and fails on
 a missing report or an unparsed line, and ``make pnr`` adds the wall time of
 each unit and of the whole run.
 
+Unit runs
+~~~~~~~~~
+
+The README lists the last run of each unit. These runs were made on four RTL
+versions, and no version has been laid out whole:
+
+- dkt_l2_collect, dkt_gtlb and dkt_l2_bank on the RTL after the release read
+  (commit 3cfe6e7, and dkt_l2_bank on a later commit with the same RTL for
+  that unit). The only change to these units since then sizes the G-TLB
+  lookup age from the arbiter's limit, which gives the same 4 bits.
+- dkt_sdn on the landed RTL (commit 6606c0e).
+- dkt_l1_slice and dkt_walk on commit 081d8bd, before the release read.
+- The other units on the RTL before the kill copies of dkt_ctx.
+
+The RTL of dkt_walk, dkt_wsched, dkt_sdn_relookup and dkt_l2_probe has changed
+since their runs. The runs of dkt_l2_collect, dkt_gtlb, dkt_l2_bank and
+dkt_sdn took 4,294 s, 2,714 s, 4,116 s and 5,174 s beside other layouts.
+
+``syn/config.mk`` aims hold repair 2 ps above zero, and 10 ps for dkt_walk,
+dkt_l2_collect and dkt_sdn, because routed wires at the fast corner come out
+a few ps short of the estimate. dkt_l2_collect missed hold at the fast corner
+by 0.2 ps on one endpoint with no margin after global routing, and passes
+with 10 ps. dkt_sdn misses hold at the fast corner by 1.4 ps on one endpoint
+with 2 ps, and no run with 10 ps has been made. A margin of 20 ps stopped
+dkt_sdn_relookup, and 10 ps stopped dkt_l2_probe, at the resizer's hold
+buffer limit in clock tree synthesis.
+
+An earlier run of dkt_sdn was killed when the machine ran out of memory, at
+9.0 GB in detailed routing beside another layout, a synthesis and a netlist
+simulation. dkt_ctx has not been laid out. Its detailed routing was killed
+when the machine ran out of memory, at 13.8 GB in that process at half of its
+first iteration, beside two other layouts and a synthesis, and two later runs
+were stopped before detailed routing to leave the memory to other runs.
+
 CI times
 --------
 

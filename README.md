@@ -74,7 +74,7 @@ What is not yet done or not yet measured is listed under known issues below.
 | `dv/tb/` | single-instance top-level testbench |
 | `dv/tree/` | four-instance top-level testbench (a shootdown tree two hops deep) |
 | `dv/gate/` | file list, flop models and the Icarus benches (flop comparison, reset check) for the netlist at the reduced sizes |
-| `dv/formal/` | SymbiYosys proofs of the common library, the walk scheduler, the walk request issue, the epoch registers, the shootdown link and the ack tracker |
+| `dv/formal/` | SymbiYosys proofs and their Verilator assertion runs |
 | `dv/model/` | C reference model, reached over DPI |
 | `dv/rumur/` | Murphi models of the fence protocol |
 | `dv/mutants/` | mutant table and the eqy proofs of the equivalent rows |
@@ -93,11 +93,11 @@ Icarus Verilog 13 for the flop comparison and the reset check of the netlist.
 
 Every landing passes `bash .ci/run`, which runs `make lint`, `make elab`,
 `make test`, `make formal`, `make mutants` and `make coverage` on a clean
-clone. It needs Verilator, slang, Yosys and SymbiYosys on PATH, installs the
-other packages it uses from apt, and its wall times are given under Times.
-`make model`, `make synth`, `make pnr` and `make gate` run only
-for a release (see Release). `doc/flow.rst` describes how the builds share
-their jobs and how coverage and mutants reuse the runs of make test.
+clone. It needs Verilator, slang, Yosys and SymbiYosys on PATH and installs
+the other packages it uses from apt. `make model`, `make synth`, `make pnr`
+and `make gate` run only for a release. `doc/flow.rst` describes how the
+builds share their jobs and how coverage and mutants reuse the runs of make
+test.
 
 | Command | What it does |
 |---|---|
@@ -119,6 +119,18 @@ their jobs and how coverage and mutants reuse the runs of make test.
 lays it out unit by unit from one `syn/config.mk` and one
 `syn/constraint.sdc`.
 
+### Release checks
+
+The four release checks need the tools below. Each fails on a missing tool,
+report or report section.
+
+| Check | What it needs |
+|---|---|
+| `make model` | rumur (installed from apt when the script runs as root) and gcc. Each model is stopped after five minutes, and every one finished within three (`doc/fence_models.rst`). |
+| `make synth` | `FLOW_HOME` set to the flow directory of OpenROAD-flow-scripts. The last full-size run took about two hours and 3.4 GB (`doc/results.rst`). |
+| `make pnr` | `FLOW_HOME`. The block is laid out unit by unit, because about 40,000 cells is what routes on a machine of 24 GB, with `PNR_STREAMS` units (3 by default) at once. `scripts/pnr_report` prints each unit's figures and fails on a missing report or an unparsed line. Each unit's time and the run's are printed, and a whole run has not yet been made. |
+| `make gate` | `FLOW_HOME` for the synthesis of the reduced sizes and the ASAP7 cell models, Icarus Verilog 13 for the flop comparison and the reset check from X, and `/usr/bin/time` (Debian package time). Each smoke run is stopped after an hour, and the time and memory of each step are given in `doc/results.rst`. |
+
 ### Times
 
 Wall times of `bash .ci/run` on clean clones with an empty HOME, measured on
@@ -136,6 +148,8 @@ the two-CPU time was not measured again.
 | `bash .ci/run` | 1,539 s (26 min) | 3,954 s (66 min) |
 
 ## Measured results
+
+### Single instance
 
 Measured by the single-instance top-level testbench, `make test UNIT=dv/tb`,
 at zero contention unless the row says otherwise. Each test prints its
@@ -161,6 +175,8 @@ figures on `MEASURE` lines.
 | Random requests, 5% malformed PTEs, 1% AXI error responses | no mismatch, no hang | 200,000 requests, 73.7% translated, 1.05% of 83,930 read responses and 0.3% of PTE addresses with an error, no mismatch | `random` (seed 1) |
 | Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 73.5% translated, 1.2% of PTE addresses and 4.8% of 72,855 read responses with an error, no mismatch | `random` (seed 2) |
 
+### Tree of four instances
+
 Measured by the four-instance testbench, `make test UNIT=dv/tree`, on a tree
 of four instances two hops deep (root, two children, one grandchild).
 
@@ -174,6 +190,8 @@ of four instances two hops deep (root, two children, one grandchild).
 | Applies held by the root without their dones while broadcasts flood the tree and credits for flits up link 1 return after 64 cycles, and every fence answered afterwards | stops at 32, nothing lost, no hang | 32 for 292 and 433 cycles, every fence answered (1,970 to 2,342 cycles after the flood) | `bcast_apply_room` (seeds 1, 2) |
 | Broadcast fences of every form while the cores of one instance, or the originating cores, hold their responses back for up to 11,240 cycles, latest answer of a fence open when the stall ends | within the response bound (10,240) after the stall | 684 and 637 cycles | `bcast_stall` (seeds 1, 2) |
 
+### Coverage
+
 Measured by `make coverage` (126 runs of the unit testbenches, every
 `dv/tree` run and a `dv/tb` subset, merged). The figures by unit are in
 `doc/verification.rst`.
@@ -183,6 +201,8 @@ Measured by `make coverage` (126 runs of the unit testbenches, every
 | Line coverage of `rtl/` | at least 90% | 99.7% (1,291 of 1,295) |
 | Branch coverage of `rtl/` | at least 90% | 99.4% (799 of 804) |
 | Cover properties and test plan cover points | every one hit | every one hit |
+
+### Synthesis
 
 Measured by `make synth` at full size, 2.6 ns and the slow corner, before
 placement, printed by `scripts/synth_report`, on commit 62b5a86, whose RTL
@@ -197,8 +217,17 @@ is that of this README's commit. The figures by unit are in
 | Worst setup slack | +371.7 ps (no failing endpoint), a port-to-port path from `strap_i` to `core_req_ready_o` |
 | Worst setup slack at a flop | +458.6 ps, in dkt_l1 |
 
-`make model` on commit f4ce923 found no error in its four models, the
-largest with 1,885,342 states. The longest model took 248 seconds.
+### Fence models
+
+Measured by `make model` on commit f4ce923.
+
+| Figure | Measured |
+|---|---|
+| Models | four, no error |
+| States of the largest model | 1,885,342 |
+| Longest model | 248 seconds |
+
+### Gate-level check
 
 Measured by `make gate` at the reduced sizes, run whole on commit 30c80b3,
 whose RTL is that of this README's commit. The time and memory of each step
@@ -215,24 +244,18 @@ are given in `doc/results.rst`.
 | `dv/tb` smoke on the synthesized netlist | passes (12 responses, 1,001 cycles, 98 memory reads) |
 | Control outputs unknown after reset from X (Icarus) | none in 64 cycles |
 
+### Layout
+
 Measured by `make pnr` at the reduced sizes, unit by unit, printed by
 `scripts/pnr_report`, with slack at the slow (WC) and fast (BC) corner on
 extracted parasitics. Every unit listed has every net routed and no router
 DRC violation. Cells are standard cells without the physical-only cells. The
 hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk` for the run.
-`doc/results.rst` gives the method. The runs were made on four RTL versions,
-and no version has been laid out whole:
 
-- dkt_l2_collect, dkt_gtlb and dkt_l2_bank on the RTL after the release read
-  (commit 3cfe6e7; dkt_l2_bank on a later commit with the same RTL for that
-  unit). The only change to these units since then sizes the G-TLB lookup age
-  from the arbiter's limit, which gives the same 4 bits.
-- dkt_sdn on the landed RTL.
-- dkt_l1_slice and dkt_walk on commit 081d8bd, before the release read.
-- The other units on the RTL before the kill copies of dkt_ctx.
-
-The RTL of dkt_walk, dkt_wsched, dkt_sdn_relookup and dkt_l2_probe has changed
-since their runs.
+The runs were made on four RTL versions, and no version has been laid out
+whole. The RTL of dkt_walk, dkt_wsched, dkt_sdn_relookup and dkt_l2_probe has
+changed since their runs, and dkt_ctx has not been laid out.
+`doc/results.rst` gives the method, the RTL of each run and its history.
 
 | Unit | Cells | Setup WC, BC | Hold WC, BC | Hold margin | Result |
 |---|---|---|---|---|---|
@@ -250,23 +273,8 @@ since their runs.
 | dkt_walk | 29,680 | +810.4, +906.6 ps | +63.6, +7.0 ps | 10 ps | pass |
 | dkt_sdn | 34,376 | +200.8, +596.9 ps | +52.3, -1.4 ps (1 endpoint) | 2 ps | fails on hold |
 
-The unit runs took 4,294 s (dkt_l2_collect), 2,714 s (dkt_gtlb) and 4,116 s
-(dkt_l2_bank) beside other layouts. dkt_l2_collect missed hold at the fast
-corner by 0.2 ps on one endpoint with no margin after global routing, and
-passes with 10 ps. dkt_sdn was laid out on the landed RTL (commit 6606c0e)
-in 5,174 s and misses hold at the fast corner by 1.4 ps on one endpoint. Its
-repair margin is now 10 ps, as for dkt_l2_collect, and that has not been run.
-An earlier run of dkt_sdn was killed when the machine ran out of memory, at
-9.0 GB in detailed routing beside another layout, a synthesis and a netlist
-simulation.
-dkt_ctx has not been laid out. Its detailed routing was killed when the
-machine ran out of memory, at 13.8 GB in that process at half of its first
-iteration, beside two other layouts and a synthesis, and two later runs were
-stopped before detailed routing to leave the memory to other runs. The
-standing configuration aims hold repair 2 ps above zero, and 10 ps for
-dkt_walk and dkt_l2_collect. A margin of 20 ps stopped dkt_sdn_relookup, and
-10 ps stopped dkt_l2_probe, at the resizer's hold buffer limit in clock tree
-synthesis.
+dkt_sdn misses hold at the fast corner by 1.4 ps on one endpoint. Its
+repair margin is now 10 ps, and no run with it has been made.
 
 ## Known issues
 
@@ -289,16 +297,18 @@ fails on any error that its pattern does not match.
 
 ## Release
 
-A release passes `bash .ci/run` and the four checks below, which run
-outside CI because they need the OpenROAD flow or hours of machine time.
-Each fails on a missing tool, report or report section.
+Release 1.0 has not been signed off. It is signed off on one commit once
+`bash .ci/run` and the four release checks pass there, every feature is
+built, and no known issue above is a data corruption or a hang.
 
-| Check | What it needs |
-|---|---|
-| `make model` | rumur (installed from apt when the script runs as root) and gcc. Each model is stopped after five minutes, and every one finished within three (`doc/fence_models.rst`). |
-| `make synth` | `FLOW_HOME` set to the flow directory of OpenROAD-flow-scripts. The last full-size run took about two hours and 3.4 GB (`doc/results.rst`). |
-| `make pnr` | `FLOW_HOME`. The block is laid out unit by unit, because about 40,000 cells is what routes on a machine of 24 GB, with `PNR_STREAMS` units (3 by default) at once. `scripts/pnr_report` prints each unit's figures and fails on a missing report or an unparsed line. Each unit's time and the run's are printed, and a whole run has not yet been made. |
-| `make gate` | `FLOW_HOME` for the synthesis of the reduced sizes and the ASAP7 cell models, Icarus Verilog 13 for the flop comparison and the reset check from X, and `/usr/bin/time` (Debian package time). Each smoke run is stopped after an hour, and the time and memory of the netlist build are given under Measured results. |
+| Check | Passes when | Last result |
+|---|---|---|
+| `bash .ci/run` | every target passes on a clean clone with an empty HOME | timed on earlier commits (see Times), not run for the release |
+| `make model` | every model finishes without error within five minutes | no error on commit f4ce923 |
+| `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 62b5a86 |
+| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | not passed, because dkt_sdn misses hold, dkt_ctx has not been laid out, and several units were laid out on older RTL |
+| `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 30c80b3 |
+| Known issues | each is fixed, or is neither a data corruption nor a hang | open (see Known issues) |
 
-A release also has every feature built and no known data corruption or
-hang.
+`make synth` fails only on a missing or unparsed report, not on negative
+slack, so its worst slack is read from the printed report.
