@@ -2,71 +2,29 @@
 // can take the value that its driving flop takes on the same edge. These models replace them in
 // the Verilator build of the netlist, with the names and ports of the ASAP7 cells.
 
+// plain flops, by clock edge and output
+`define DKT_GATE_FLOP(cell, clock_edge, out, value) \
+module cell ( \
+  output logic out, \
+  input  logic D, \
+  input  logic CLK \
+); \
+  always_ff @(clock_edge CLK) out <= value; \
+endmodule
+
 // rising edge
-module DFFHQNx1_ASAP7_75t_R (
-  output logic QN,
-  input  logic D,
-  input  logic CLK
-);
-  always_ff @(posedge CLK) QN <= ~D;
-endmodule
-
-module DFFHQNx2_ASAP7_75t_R (
-  output logic QN,
-  input  logic D,
-  input  logic CLK
-);
-  always_ff @(posedge CLK) QN <= ~D;
-endmodule
-
-module DFFHQNx3_ASAP7_75t_R (
-  output logic QN,
-  input  logic D,
-  input  logic CLK
-);
-  always_ff @(posedge CLK) QN <= ~D;
-endmodule
-
-module DFFHQx4_ASAP7_75t_R (
-  output logic Q,
-  input  logic D,
-  input  logic CLK
-);
-  always_ff @(posedge CLK) Q <= D;
-endmodule
+`DKT_GATE_FLOP(DFFHQNx1_ASAP7_75t_R, posedge, QN, ~D)
+`DKT_GATE_FLOP(DFFHQNx2_ASAP7_75t_R, posedge, QN, ~D)
+`DKT_GATE_FLOP(DFFHQNx3_ASAP7_75t_R, posedge, QN, ~D)
+`DKT_GATE_FLOP(DFFHQx4_ASAP7_75t_R, posedge, Q, D)
 
 // falling edge
-module DFFLQNx1_ASAP7_75t_R (
-  output logic QN,
-  input  logic D,
-  input  logic CLK
-);
-  always_ff @(negedge CLK) QN <= ~D;
-endmodule
+`DKT_GATE_FLOP(DFFLQNx1_ASAP7_75t_R, negedge, QN, ~D)
+`DKT_GATE_FLOP(DFFLQNx2_ASAP7_75t_R, negedge, QN, ~D)
+`DKT_GATE_FLOP(DFFLQNx3_ASAP7_75t_R, negedge, QN, ~D)
+`DKT_GATE_FLOP(DFFLQx4_ASAP7_75t_R, negedge, Q, D)
 
-module DFFLQNx2_ASAP7_75t_R (
-  output logic QN,
-  input  logic D,
-  input  logic CLK
-);
-  always_ff @(negedge CLK) QN <= ~D;
-endmodule
-
-module DFFLQNx3_ASAP7_75t_R (
-  output logic QN,
-  input  logic D,
-  input  logic CLK
-);
-  always_ff @(negedge CLK) QN <= ~D;
-endmodule
-
-module DFFLQx4_ASAP7_75t_R (
-  output logic Q,
-  input  logic D,
-  input  logic CLK
-);
-  always_ff @(negedge CLK) Q <= D;
-endmodule
+`undef DKT_GATE_FLOP
 
 // asynchronous set and reset
 module DFFASRHQNx1_ASAP7_75t_R (
