@@ -40,6 +40,10 @@ by a shootdown tree. The ports, encodings and ordering rules are specified in
          memory
 ```
 
+The drawing leaves out two groups of lines. dkt_ctx drives the kill and probe
+of a fence to the slices, the L2, the walkers and the walk caches, and
+dkt_walk commits its fills to the L2 and the walk caches.
+
 ## Features
 
 - Eight core ports, one lookup per cycle each, two-cycle L1 hit.
