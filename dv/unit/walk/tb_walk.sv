@@ -1109,6 +1109,18 @@ module tb_walk;
   fill_t fill_q[NW][$];
   longint free_q[NW][$];
 
+  function automatic void note_request(int walker, obs_e kind, logic [55:0] value,
+                                       longint first_valid);
+    obs_t o;
+    o = '{kind: kind, default: 0};
+    o.value = value;
+    o.cycle = cycle;
+    o.first_valid = first_valid;
+    obs_q[walker].push_back(o);
+    requests_of[walker]++;
+    request_kinds[walker].push_back(kind);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       reads_in_flight.delete();
@@ -1119,7 +1131,6 @@ module tb_walk;
       ar_pending <= ar_valid && !ar_ready;
       if (ar_valid && ar_ready) begin
         read_t read;
-        obs_t o;
         int walker;
         walker = int'(ar.id);
         read.walker = walker;
@@ -1133,14 +1144,8 @@ module tb_walk;
           read.resp = AXI_RESP_SLVERR;
         end
         reads_in_flight.push_back(read);
-        o = '{kind: OBS_READ, default: 0};
-        o.value = 56'(ar.addr[PA_W-1:3]);
-        o.cycle = cycle;
-        o.first_valid = ar_first_valid;
-        obs_q[walker].push_back(o);
+        note_request(walker, OBS_READ, 56'(ar.addr[PA_W-1:3]), ar_first_valid);
         reads_of[walker]++;
-        requests_of[walker]++;
-        request_kinds[walker].push_back(OBS_READ);
         if (ar.len != 0 || ar.size != 3'd3 || ar.burst != 2'b01 || ar.prot != 3'b001
             || ar.cache != 4'b0011 || ar.addr[2:0] != 0) begin
           fail($sformatf(
@@ -1391,25 +1396,11 @@ module tb_walk;
 
       // requests
       if (vswc_req_valid && vswc_req_ready) begin
-        obs_t o;
-        o = '{kind: OBS_VSWC, default: 0};
-        o.value = 56'(vswc_req.vpn);
-        o.cycle = cycle;
-        o.first_valid = cycle;
-        obs_q[int'(vswc_req.walker)].push_back(o);
-        requests_of[int'(vswc_req.walker)]++;
-        request_kinds[int'(vswc_req.walker)].push_back(OBS_VSWC);
+        note_request(int'(vswc_req.walker), OBS_VSWC, 56'(vswc_req.vpn), cycle);
         vswc_answers.push_back(vswc_lookup(vswc_req));
       end
       if (gtlb_req_valid && gtlb_req_ready) begin
-        obs_t o;
-        o = '{kind: OBS_GTLB, default: 0};
-        o.value = 56'(gtlb_req.gppn);
-        o.cycle = cycle;
-        o.first_valid = cycle;
-        obs_q[int'(gtlb_req.walker)].push_back(o);
-        requests_of[int'(gtlb_req.walker)]++;
-        request_kinds[int'(gtlb_req.walker)].push_back(OBS_GTLB);
+        note_request(int'(gtlb_req.walker), OBS_GTLB, 56'(gtlb_req.gppn), cycle);
         gtlb_answers.push_back(gtlb_lookup(gtlb_req));
       end
 
