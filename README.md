@@ -314,5 +314,5 @@ built, and no known issue above is a data corruption or a hang.
 | `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 30c80b3 |
 | Known issues | each is fixed, or is neither a data corruption nor a hang | open (see Known issues) |
 
-`make synth` fails only on a missing or unparsed report, not on negative
-slack, so its worst slack is read from the printed report.
+`make synth` fails on negative setup slack, as `make pnr` does, and on a
+missing or unparsed report.
