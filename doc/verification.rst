@@ -1241,9 +1241,22 @@ Unit testbenches
      - Every mode and leaf size at both stages, every structural fault, AXI
        errors at random and on every G-stage read of the final guest-physical
        address (an access fault with no fill), exact read counts, poison at
-       every step with restart, 16 walks in flight, backpressure and reset. A fence swept over the end of a
-       walk must set ``no_fill`` whenever it lands before the cycle in which
-       the result is presented.
+       every step with restart, 16 walks in flight, backpressure and reset. A
+       fence swept over the end of a walk must set ``no_fill`` whenever it
+       lands before the cycle in which the result is presented. Every fill must
+       equal an entry that the reference walk of the same page writes, and no
+       fill may be handshaken after the cycle in which a covering fence reaches
+       the walker (a fill in that cycle is allowed). A result that carries
+       ``no_fill`` after some fills needs such a fence between its last fill
+       and the result. The backpressure test fails when no fence stops a
+       commit in progress. On seed 8 a fence stops the commits of 13 walks, and 9 of them
+       answer with ``no_fill`` after one to three fills. The entries filled
+       before the fence are removed by the fence's own kill or probe at the
+       arrays, which this testbench does not model. A planted fault in a copy
+       of the RTL that shows the poison to the commit one cycle late fails this
+       check in backpressure (seed 8), done_fence and every seed of stress and
+       poison. Fills after an address probe move no epoch, so only this check
+       reports them.
    * - dv/unit/sdn
      - Four fence units joined as a tree with delayed credits: every fence
        kind, parked retries, probes, broadcasts from every instance, the

@@ -341,6 +341,8 @@ module tb_walk;
   int walks_done;
   int restarts;
   int no_fill_answers;
+  int commits_cut;
+  int no_fill_after_fills;
   int faults_seen[3];
   int final_g_access_faults;
   int fills_seen[4];
@@ -2262,6 +2264,10 @@ module tb_walk;
     bit no_fill_expected;
     bit no_fill_allowed;
     longint free_cycle;
+    longint settled;
+    longint last_fill;
+    longint late_fence;
+    longint cut;
     int vmid;
     string seen[$];
     string wanted[$];
@@ -2376,23 +2382,66 @@ module tb_walk;
       expected_l2.vmid_idx = VMID_IDX_W'(vmid);
       expected_l2.ctx_idx = CTX_IDX_W'(walks[w].ctx);
       expected_l2.epoch = o.result.epoch;
-      expected_l2.data = o.result.data;
+      expected_l2.data.ppn = t.host & ~low_mask(t.size);
+      expected_l2.data.size = page_size_e'(t.size);
+      expected_l2.data.vs_size = page_size_e'(t.vs_size);
+      expected_l2.data.vs_perm = t.vs_perm;
+      expected_l2.data.g_perm = t.g_perm;
+      expected_l2.data.pbmt = t.pbmt;
+      expected_l2.data.global_map = t.global_map;
       wanted = expected_fills[w];
       wanted.push_back(l2_text(expected_l2));
     end
+
+    // The walk state is final once a fill or the result shows, so a fence from then on is
+    // judged at the final region and no fill may follow it. Fills before it must still match.
+    settled   = o.first_valid - 1;
+    last_fill = -1;
+    foreach (fill_q[w][i]) begin
+      if (fill_q[w][i].cycle < settled) settled = fill_q[w][i].cycle;
+      if (fill_q[w][i].cycle > last_fill) last_fill = fill_q[w][i].cycle;
+    end
+    cut = sure_poison[w];
+    late_fence = -1;
+    for (int i = first_fence[w]; i < fences.size() && fences[i].cycle < free_cycle; i++) begin
+      if (fences[i].cycle < settled || !probe_hits(fences[i], vmid, walks[w].ctx)) continue;
+      if (fences[i].kind == FENCE_KILL || region_hit(w, region_now[w], fences[i].vpn)) begin
+        late_fence = fences[i].cycle;
+        break;
+      end
+    end
+    if (late_fence >= 0 && (cut < 0 || late_fence < cut)) cut = late_fence;
     foreach (fill_q[w][i]) begin
       seen.push_back(fill_q[w][i].text);
-      if (sure_poison[w] >= 0 && fill_q[w][i].cycle > sure_poison[w]) begin
+      if (cut >= 0 && fill_q[w][i].cycle > cut) begin
         fail($sformatf(
-             "walker %0d filled in cycle %0d after its poison in cycle %0d",
+             "walker %0d filled %s in cycle %0d after its poison in cycle %0d",
              w,
+             fill_q[w][i].text,
              fill_q[w][i].cycle,
-             sure_poison[w]
+             cut
              ));
       end
     end
-    if (o.result.no_fill && seen.size() != 0) begin
-      fail($sformatf("walker %0d answered no_fill and filled %0d entries", w, seen.size()));
+    if (seen.size() != 0 && o.result.no_fill) no_fill_after_fills++;
+    if (o.result.no_fill && seen.size() != 0
+        && !(late_fence >= last_fill && late_fence < o.first_valid)) begin
+      fail($sformatf(
+           "walker %0d answered no_fill after %0d fills, the last in cycle %0d, with no fence reaching it before its result in cycle %0d",
+           w,
+           seen.size(),
+           last_fill,
+           o.first_valid
+           ));
+    end
+    if (t.point == FAULT_AT_NONE && late_fence >= 0 && late_fence < o.first_valid
+        && !o.result.no_fill) begin
+      fail($sformatf(
+           "walker %0d: fence in cycle %0d after the walk ended, result presented in cycle %0d without no_fill",
+           w,
+           late_fence,
+           o.first_valid
+           ));
     end
     foreach (seen[i]) begin
       int found[$];
@@ -2403,6 +2452,7 @@ module tb_walk;
         wanted.delete(found[0]);
       end
     end
+    if (seen.size() != 0 && wanted.size() != 0 && late_fence >= 0) commits_cut++;
     if (!poisoned(w) && !o.result.no_fill && wanted.size() != 0) begin
       fail($sformatf("walker %0d: %0d fills missing, first %s", w, wanted.size(), wanted[0]));
     end
@@ -3436,6 +3486,7 @@ module tb_walk;
         read_latency_max = 30;
         cache_latency_max = 12;
         test_stress(1500, 5, 1);
+        if (commits_cut == 0) fail("no fence stopped a commit");
       end
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
@@ -3446,6 +3497,8 @@ module tb_walk;
              walks_done, restarts, no_fill_answers, faults_seen[0], faults_seen[1], faults_seen[2]);
     $display("fills vswc %0d gtlb %0d gwc %0d l2 %0d", fills_seen[0], fills_seen[1], fills_seen[2],
              fills_seen[3]);
+    $display("commits stopped by a fence %0d, no_fill answers after fills %0d", commits_cut,
+             no_fill_after_fills);
     if (walks_done == 0) fail("no walk finished");
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
