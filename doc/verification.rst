@@ -1241,22 +1241,23 @@ Unit testbenches
      - Every mode and leaf size at both stages, every structural fault, AXI
        errors at random and on every G-stage read of the final guest-physical
        address (an access fault with no fill), exact read counts, poison at
-       every step with restart, 16 walks in flight, backpressure and reset. A
-       fence swept over the end of a walk must set ``no_fill`` whenever it
-       lands before the cycle in which the result is presented. Every fill must
-       equal an entry that the reference walk of the same page writes, and no
-       fill may be handshaken after the cycle in which a covering fence reaches
-       the walker (a fill in that cycle is allowed). A result that carries
-       ``no_fill`` after some fills needs such a fence between its last fill
-       and the result. The backpressure test fails when no fence stops a
-       commit in progress. On seed 8 a fence stops the commits of 13 walks, and 9 of them
-       answer with ``no_fill`` after one to three fills. The entries filled
-       before the fence are removed by the fence's own kill or probe at the
-       arrays, which this testbench does not model. A planted fault in a copy
-       of the RTL that shows the poison to the commit one cycle late fails this
-       check in backpressure (seed 8), done_fence and every seed of stress and
-       poison. Fills after an address probe move no epoch, so only this check
-       reports them.
+       every step with restart, 16 walks in flight, backpressure and reset, and
+       a G-TLB hit whose G-stage leaf denies the implicit read of a VS table
+       (gtlb_implicit). A fence swept over the end of a walk must set
+       ``no_fill`` whenever it lands before the cycle in which the result is
+       presented. Every fill must equal an entry that the reference walk of the
+       same page writes, and no fill may be handshaken after the cycle in which
+       a covering fence reaches the walker (a fill in that cycle is allowed). A
+       result that carries ``no_fill`` after some fills needs such a fence
+       between its last fill and the result. The backpressure test fails when
+       no fence stops a commit in progress. On seed 8 a fence stops the commits
+       of 13 walks, and 9 of them answer with ``no_fill`` after one to three
+       fills. The entries filled before the fence are removed by the fence's
+       own kill or probe at the arrays, which this testbench does not model. A
+       planted fault in a copy of the RTL that shows the poison to the commit
+       one cycle late fails this check in backpressure (seed 8), done_fence and
+       every seed of stress and poison. Fills after an address probe move no
+       epoch, so only this check reports them.
    * - dv/unit/sdn
      - Four fence units joined as a tree with delayed credits: every fence
        kind, parked retries, probes, broadcasts from every instance, the
@@ -1767,7 +1768,8 @@ by unit.
    * - dv/unit/ctx, sdn, wsched, wc, lib
      - Every line of the tests file.
    * - dv/unit/walk
-     - restart, which checks a poison at each walk step.
+     - restart, which checks a poison at each walk step, and gtlb_implicit,
+       which reaches a G-TLB hit that denies the implicit read of a VS table.
    * - dv/tb
      - epoch_wrap (seed 1), fence_burst, reset_walks (seed 1), random on its
        20,000-request line, reset, fence_random (seed 1), smoke, modes,
@@ -1908,8 +1910,17 @@ array's victim choice. Four are the lines of the walker step for a G-TLB hit
 on the implicit read of a VS table whose G-stage leaf denies that read. The
 selection reached them before ``dv/unit/walk restart`` stopped drawing
 identity contexts, which changed its random draws.
-dv/unit/walk runs only restart in the selection, so what the walker's other
-unit tests reach of those lines is not counted.
+
+The selection now also runs ``dv/unit/walk gtlb_implicit`` (seed 24) for
+those lines. It maps a guest page that holds a VS table as a data page too,
+makes the page's G-stage leaf execute-only under a G-stage fence, and walks
+the data page, which puts that leaf in the G-TLB. A walk through the table
+then hits the leaf and must end there, with the implicit guest-page fault
+of the reference walk. Each of its 30 cases, at every VS
+level below the root of Sv39 and Sv48 over Sv39x4 and Sv48x4, takes that
+hit. The coverage data of this run alone shows the four lines reached.
+``make coverage`` has not been run since, so the figures above still leave
+them out.
 
 Run time
 ~~~~~~~~

@@ -345,6 +345,7 @@ module tb_walk;
   int no_fill_after_fills;
   int faults_seen[3];
   int final_g_access_faults;
+  int gtlb_implicit_faults;
   int fills_seen[4];
   int shadows_running;
 
@@ -1971,6 +1972,7 @@ module tb_walk;
       perm = a.perm;
       pbmt = a.pbmt;
       if (!final_g && !perm.r) begin
+        gtlb_implicit_faults++;
         t.point = FAULT_AT_VS;
         t.fault_class = FAULT_GUEST_PAGE;
         t.implicit = 1;
@@ -3123,6 +3125,149 @@ module tb_walk;
     restart_cover[kind][answered]++;
   endtask
 
+  // guest page of the vs table that a page's walk reads at a level
+  function automatic logic [PPN_W-1:0] vs_table_gppn(int ctx, logic [VPN_W-1:0] vpn, int target);
+    int vmid;
+    logic [PPN_W-1:0] table_gppn;
+    vmid = ctx_vmid[ctx];
+    table_gppn = ctx_keys[ctx].vs_atp.ppn;
+    for (int level = ctx_vs_levels[ctx] - 1; level > target; level--) begin
+      table_gppn = pte_ppn(
+          mem_read(word_of(guest_to_host(vmid, table_gppn), table_index(PPN_W'(vpn), level, 0))));
+    end
+    return table_gppn;
+  endfunction
+
+  // A guest page that holds a vs table is also mapped as a data page, and its g leaf is made
+  // execute-only. A walk of the data page puts that leaf in the g-tlb, and a walk through the
+  // table then hits it and must fault without reading the g-stage tables.
+  task automatic gtlb_implicit_case(int ctx, int level, output bit ran);
+    int vmid;
+    int tries;
+    int data_walker;
+    int table_walker;
+    int faults_before;
+    bit found;
+    logic [VPN_W-1:0] table_vpn;
+    logic [VPN_W-1:0] data_vpn;
+    logic [PPN_W-1:0] table_gppn;
+    logic [63:0] old;
+    logic [63:0] pte;
+    path_entry_t path[$];
+    gref_t g;
+    ref_t expected;
+
+    ran = 0;
+    vmid = ctx_vmid[ctx];
+
+    // a table page with a 4K g leaf of its own
+    vm_window_left[vmid] = 0;
+    found = 0;
+    for (tries = 0; tries < 20 && !found; tries++) begin
+      if (!map_page(ctx, SZ_4K, SZ_4K, table_vpn)) continue;
+      table_gppn = vs_table_gppn(ctx, table_vpn, level);
+      g = g_reference(vmid, table_gppn);
+      found = !g.fault && g.size == SZ_4K;
+    end
+    if (!found) return;
+
+    // the same guest page as data, reached through other tables
+    found = 0;
+    for (tries = 0; tries < 20 && !found; tries++) begin
+      data_vpn = VPN_W'(random_page(va_bits(ctx), SZ_4K));
+      if (((data_vpn ^ table_vpn) & span_mask(level)) == 0) continue;
+      found = vs_map(ctx, data_vpn, SZ_4K, table_gppn, 1, coin(), coin(), coin(), 0, coin(), 0);
+    end
+    if (!found) return;
+
+    // execute-only g leaf under a g-stage fence
+    g_path(vmid, table_gppn, 0, path);
+    old = mem_read(path[$].word);
+    pte = old;
+    pte[1] = 0;
+    pte[2] = 0;
+    pte[3] = 1;
+    write_pte(path[$].word, old, pte);
+    drive_kill(vmid_bit(vmid), '0, 1);
+    ran = 1;
+
+    data_walker = $urandom_range(0, NW - 1);
+    launch(ctx, data_vpn, data_walker);
+    wait_idle();
+    expected = translate(ctx, data_vpn);
+    if (expected.point != FAULT_AT_NONE || expected.g_perm.r) begin
+      fail($sformatf(
+           "ctx %0d level %0d: data page %h does not reach the execute-only leaf",
+           ctx,
+           level,
+           data_vpn
+           ));
+    end
+    check_result(data_walker, expected, result_of[data_walker], 0, 0);
+    found = 0;
+    foreach (g_entries[i]) begin
+      if (g_entries[i].vmid == vmid && g_entries[i].leaf && !g_entries[i].perm.r
+          && g_entries[i].gppn == GPPN_W'(table_gppn)) begin
+        found = 1;
+      end
+    end
+    if (!found) begin
+      fail($sformatf(
+           "ctx %0d level %0d: no g-tlb entry for the execute-only page %h", ctx, level, table_gppn
+           ));
+    end
+
+    table_walker  = $urandom_range(0, NW - 1);
+    faults_before = gtlb_implicit_faults;
+    launch(ctx, table_vpn, table_walker);
+    wait_idle();
+    expected = translate(ctx, table_vpn);
+    if (expected.point != FAULT_AT_VS || !expected.implicit) begin
+      fail($sformatf(
+           "ctx %0d level %0d: the reference walk of %h does not fault on the table",
+           ctx,
+           level,
+           table_vpn
+           ));
+    end
+    check_result(table_walker, expected, result_of[table_walker], 0, 0);
+    if (gtlb_implicit_faults != faults_before + 1) begin
+      fail($sformatf(
+           "ctx %0d level %0d: the walk of %h did not hit the execute-only g-tlb entry",
+           ctx,
+           level,
+           table_vpn
+           ));
+    end
+
+    // the table page readable again for later cases
+    write_pte(path[$].word, pte, old);
+    drive_kill(vmid_bit(vmid), '0, 1);
+  endtask
+
+  task automatic test_gtlb_implicit(int rounds);
+    int walked_contexts[4];
+    int cases;
+    walked_contexts = '{ctx_sv48_sv48x4, ctx_sv39_sv39x4, ctx_sv39_sv48x4, ctx_sv48_sv39x4};
+    gtlb_mode = CACHE_DEEPEST;
+    window_size = SZ_4K;
+    cases = 0;
+    for (int round = 0; round < rounds; round++) begin
+      foreach (walked_contexts[i]) begin
+        for (int level = 0; level < ctx_vs_levels[walked_contexts[i]] - 1; level++) begin
+          bit ran;
+          vswc_mode = coin() ? CACHE_MISS : CACHE_DEEPEST;
+          gtlb_implicit_case(walked_contexts[i], level, ran);
+          if (!ran)
+            fail($sformatf("ctx %0d level %0d: no room for the case", walked_contexts[i], level));
+          cases += int'(ran);
+        end
+      end
+    end
+    $display("implicit faults on a g-tlb hit: %0d in %0d cases", gtlb_implicit_faults, cases);
+    if (gtlb_implicit_faults != cases) fail("a case did not hit the execute-only g-tlb entry");
+  endtask
+
   function automatic logic [VPN_W-1:0] unmapped_vpn(int ctx);
     for (int tries = 0; tries < 1000; tries++) begin
       logic [VPN_W-1:0] vpn;
@@ -3472,6 +3617,7 @@ module tb_walk;
       "restart": test_restart();
       "restart_limit": test_restart_limit();
       "done_fence": test_done_fence();
+      "gtlb_implicit": test_gtlb_implicit(3);
       "stress": begin
         read_error_pct = 10;
         test_stress(3000, 5, 1);
