@@ -1915,12 +1915,13 @@ The selection now also runs ``dv/unit/walk gtlb_implicit`` (seed 24) for
 those lines. It maps a guest page that holds a VS table as a data page too,
 makes the page's G-stage leaf execute-only under a G-stage fence, and walks
 the data page, which puts that leaf in the G-TLB. A walk through the table
-then hits the leaf and must end there, with the implicit guest-page fault
-of the reference walk. Each of its 30 cases, at every VS
-level below the root of Sv39 and Sv48 over Sv39x4 and Sv48x4, takes that
-hit. The coverage data of this run alone shows the four lines reached.
-``make coverage`` has not been run since, so the figures above still leave
-them out.
+then hits the leaf and must end there, with the implicit guest-page fault of
+the reference walk. Each of its 30 cases, at every VS level below the root
+of Sv39 and Sv48 over Sv39x4 and Sv48x4, takes that hit. With the permission
+test of that hit removed in a copy of the RTL, the walk goes on to read the
+table and gtlb_implicit fails. The coverage data of this run alone shows the
+four lines reached. ``make coverage`` has not been run since, so the figures
+above still leave them out.
 
 Run time
 ~~~~~~~~
