@@ -2395,8 +2395,8 @@ module tb_walk;
       wanted.push_back(l2_text(expected_l2));
     end
 
-    // The walk state is final once a fill or the result shows, so a fence from then on is
-    // judged at the final region and no fill may follow it. Fills before it must still match.
+    // the walk state is final once a fill or the result shows, so a fence from then on is
+    // judged at the final region and no fill may follow it, while fills before it must match
     settled   = o.first_valid - 1;
     last_fill = -1;
     foreach (fill_q[w][i]) begin
@@ -3138,7 +3138,7 @@ module tb_walk;
     return table_gppn;
   endfunction
 
-  // A guest page that holds a vs table is also mapped as a data page, and its g leaf is made
+  // a guest page that holds a vs table is also mapped as a data page, and its g leaf is made
   // execute-only. A walk of the data page puts that leaf in the g-tlb, and a walk through the
   // table then hits it and must fault without reading the g-stage tables.
   task automatic gtlb_implicit_case(int ctx, int level, output bit ran);
