@@ -611,7 +611,9 @@ Fills
    No array of the block holds a translation from a walk that read a
    page-table entry before a fence covering it took effect. A walk that is
    covered by a fence while it runs is restarted from its root. A walk covered
-   after its last read answers its requests and fills nothing.
+   after its last read answers its requests, and none of its fills reaches an
+   array after the fence takes effect. Fills that it wrote before are removed
+   by the fence, as every entry written before the fence is.
 
 Old answers after retirement
    Once a fence has been answered, no core of an instance that has applied it
@@ -756,8 +758,8 @@ order.
        acceptance, may see either answer.
    * - A fence and a walk in flight for a covered page
      - The walk restarts from its root, or, covered after its last read,
-       answers and fills nothing (see Fills). A reached translation is looked
-       up again.
+       answers and writes no further fill (see Fills). A reached translation
+       is looked up again.
    * - A fence and a page-table read of a walk that it covers
      - A read already offered on AR stays offered until it is accepted, and
        its beat is accepted and discarded. The walk then reads again from its
