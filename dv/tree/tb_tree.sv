@@ -142,15 +142,15 @@ module tb_tree;
     assign link_if[l].down_valid        = down_tx_valid[Parent][Port];
     assign link_if[l].down_flit         = down_tx_flit[Parent][Port];
     assign link_if[l].down_credit_rx    = up_rx_credit[Child];
-    assign up_rx_valid[Child]           = link_if[l].down_valid;
-    assign up_rx_flit[Child]            = link_if[l].down_flit;
+    assign up_rx_valid[Child]           = link_if[l].down_valid_rx;
+    assign up_rx_flit[Child]            = link_if[l].down_flit_rx;
     assign down_tx_credit[Parent][Port] = link_if[l].down_credit_tx;
 
     assign link_if[l].up_valid          = up_tx_valid[Child];
     assign link_if[l].up_flit           = up_tx_flit[Child];
     assign link_if[l].up_credit_rx      = down_rx_credit[Parent][Port];
-    assign down_rx_valid[Parent][Port]  = link_if[l].up_valid;
-    assign down_rx_flit[Parent][Port]   = link_if[l].up_flit;
+    assign down_rx_valid[Parent][Port]  = link_if[l].up_valid_rx;
+    assign down_rx_flit[Parent][Port]   = link_if[l].up_flit_rx;
     assign up_tx_credit[Child]          = link_if[l].up_credit_tx;
   end
 

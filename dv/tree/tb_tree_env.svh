@@ -56,10 +56,77 @@ function automatic bit fence_covers(sdn_flit_t fence, core_req_t req);
   endcase
 endfunction
 
+// One direction of a link that delays flits. Each flit waits its class's fixed delay plus a
+// random part, and never passes an earlier flit of its own class. With the classes apart, a flit
+// may pass flits of the other class, otherwise it waits for every earlier flit. At most one flit
+// leaves in a cycle, the one due first, so a flit can wait a few cycles past its delay.
+class tb_flit_line;
+  int fixed[SDN_CLASSES];
+  int spread[SDN_CLASSES];
+  bit classes_apart;
+  tb_random rng;
+  sdn_flit_t flits[SDN_CLASSES][$];
+  longint sent[SDN_CLASSES][$];
+  longint due[SDN_CLASSES][$];
+  longint passed[SDN_CLASSES];
+
+  function new(longint unsigned seed);
+    rng = new(seed);
+    foreach (fixed[c]) begin
+      fixed[c]  = 0;
+      spread[c] = 0;
+      passed[c] = 0;
+    end
+    classes_apart = 1'b0;
+  endfunction
+
+  function bit empty();
+    foreach (flits[q]) if (flits[q].size() != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void clear();
+    foreach (flits[q]) begin
+      flits[q].delete();
+      sent[q].delete();
+      due[q].delete();
+    end
+  endfunction
+
+  function void push(longint cycle, sdn_flit_t flit);
+    int flit_class = is_request_class(flit.msg) ? CLASS_REQUEST : CLASS_RESPONSE;
+    int lane = classes_apart ? flit_class : 0;
+    longint when = cycle + longint'(fixed[flit_class]) + longint'(rng.below(
+        spread[flit_class] + 1
+    ));
+    if (due[lane].size() != 0 && due[lane][$] > when) when = due[lane][$];
+    flits[lane].push_back(flit);
+    sent[lane].push_back(cycle);
+    due[lane].push_back(when);
+  endfunction
+
+  function bit take(longint cycle, output sdn_flit_t flit);
+    int pick = -1;
+    flit = '0;
+    foreach (due[q])
+    if (due[q].size() != 0 && due[q][0] <= cycle)
+      if (pick < 0 || due[q][0] < due[pick][0] || (due[q][0] == due[pick][0] && rng.percent(50)))
+        pick = q;
+    if (pick < 0) return 1'b0;
+    foreach (sent[q])
+    if (q != pick && sent[q].size() != 0 && sent[q][0] < sent[pick][0]) passed[pick]++;
+    flit = flits[pick].pop_front();
+    void'(sent[pick].pop_front());
+    void'(due[pick].pop_front());
+    return 1'b1;
+  endfunction
+endclass
+
 class tb_tree_env;
   tb_env envs[NUM_INSTANCES];
   virtual tb_link_if links[NUM_LINKS];
   tb_link_monitor monitors[NUM_LINKS][2];
+  tb_flit_line lines[NUM_LINKS][2];
   tb_tree_protocol protocol;
   tb_random rng;
   longint cycle;
@@ -83,6 +150,8 @@ class tb_tree_env;
     end
     links = link_ifs;
     foreach (monitors[l]) begin
+      lines[l][0] = new(seed * 64'd1_000_033 + longint'(2 * l));
+      lines[l][1] = new(seed * 64'd1_000_033 + longint'(2 * l + 1));
       monitors[l][0] = new(
           $sformatf("link %0d down (instance %0d to %0d)", l, LINK_PARENT[l], LINK_CHILD[l]), 1'b0);
       monitors[l][1] = new(
@@ -109,6 +178,7 @@ class tb_tree_env;
       foreach (envs[i]) envs[i].cycle = cycle;
       #(DRIVE_DELAY);
       foreach (envs[i]) envs[i].drive();
+      drive_lines();
       #(SAMPLE_DELAY);
       sample_instances();
       sample_links();
@@ -289,6 +359,21 @@ class tb_tree_env;
     fences = open;
   endfunction
 
+  // the flits of the lines that are on, at the receivers
+  function void drive_lines();
+    foreach (lines[l]) begin
+      sdn_flit_t flit;
+      if (in_reset()) begin
+        lines[l][0].clear();
+        lines[l][1].clear();
+      end
+      links[l].down_line_valid = lines[l][0].take(cycle, flit);
+      links[l].down_line_flit  = flit;
+      links[l].up_line_valid   = lines[l][1].take(cycle, flit);
+      links[l].up_line_flit    = flit;
+    end
+  endfunction
+
   function void sample_links();
     if (in_reset()) begin
       foreach (links[l])
@@ -298,39 +383,59 @@ class tb_tree_env;
       foreach (monitors[l]) begin
         monitors[l][0].reset();
         monitors[l][1].reset();
+        lines[l][0].clear();
+        lines[l][1].clear();
       end
       protocol.reset();
       return;
     end
     foreach (links[l]) begin
-      monitors[l][0].sample(cycle, links[l].down_valid, links[l].down_flit, links[l].down_credit_rx,
+      monitors[l][0].sample(cycle, links[l].down_valid, links[l].down_flit, links[l].down_valid_rx,
+                            links[l].down_flit_rx, links[l].down_credit_rx,
                             links[l].down_credit_tx);
-      monitors[l][1].sample(cycle, links[l].up_valid, links[l].up_flit, links[l].up_credit_rx,
-                            links[l].up_credit_tx);
+      monitors[l][1].sample(cycle, links[l].up_valid, links[l].up_flit, links[l].up_valid_rx,
+                            links[l].up_flit_rx, links[l].up_credit_rx, links[l].up_credit_tx);
       if (links[l].down_valid) begin
-        note_apply(l, links[l].down_flit);
+        if (links[l].down_line_on) lines[l][0].push(cycle, links[l].down_flit);
+        note_apply(l, links[l].down_flit, 1'b0);
         protocol.flit(l, 1'b0, links[l].down_flit, cycle);
       end
-      if (links[l].up_valid) protocol.flit(l, 1'b1, links[l].up_flit, cycle);
+      if (links[l].up_valid) begin
+        if (links[l].up_line_on) lines[l][1].push(cycle, links[l].up_flit);
+        protocol.flit(l, 1'b1, links[l].up_flit, cycle);
+      end
+      if (links[l].down_valid_rx) begin
+        note_apply(l, links[l].down_flit_rx, 1'b1);
+        protocol.arrival(l, 1'b0, links[l].down_flit_rx, cycle);
+      end
+      if (links[l].up_valid_rx) protocol.arrival(l, 1'b1, links[l].up_flit_rx, cycle);
       if (trace_links && links[l].down_valid)
         tb_log::info($sformatf(
                      "cycle %0d link %0d down %s", cycle, l, describe_flit(links[l].down_flit)));
       if (trace_links && links[l].up_valid)
         tb_log::info($sformatf("cycle %0d link %0d up %s", cycle, l, describe_flit(links[l].up_flit)
                      ));
+      if (trace_links && links[l].down_line_on && links[l].down_valid_rx)
+        tb_log::info(
+            $sformatf(
+            "cycle %0d link %0d down arrived %s", cycle, l, describe_flit(links[l].down_flit_rx)));
+      if (trace_links && links[l].up_line_on && links[l].up_valid_rx)
+        tb_log::info(
+            $sformatf(
+            "cycle %0d link %0d up arrived %s", cycle, l, describe_flit(links[l].up_flit_rx)));
     end
   endfunction
 
-  // An apply takes effect in the child it reaches, and in the root when the root sends it on
-  // its first port. The origin counts its own apply without applying it again.
-  function void note_apply(int link, sdn_flit_t flit);
+  // An apply takes effect in the child when it arrives there, and in the root when the root
+  // sends it on its first port. The origin counts its own apply without applying it again.
+  function void note_apply(int link, sdn_flit_t flit, bit arrived);
     int child = LINK_CHILD[link];
     int parent = LINK_PARENT[link];
     tb_fence_event effect;
     if (flit.msg != SDN_MSG_APPLY) return;
     effect = new(cycle, flit);
-    if (int'(flit.origin) != child) effects[child].push_back(effect);
-    if (parent == ROOT_INSTANCE && LINK_PORT[link] == 0 && int'(flit.origin) != parent)
+    if (arrived && int'(flit.origin) != child) effects[child].push_back(effect);
+    if (!arrived && parent == ROOT_INSTANCE && LINK_PORT[link] == 0 && int'(flit.origin) != parent)
       effects[parent].push_back(effect);
   endfunction
 
@@ -462,6 +567,33 @@ class tb_tree_env;
     end
     links[link].down_delay = down_delay;
     links[link].up_delay   = up_delay;
+  endfunction
+
+  // Flits of each class wait delay to delay + spread cycles, at least one while the line is on.
+  // The line is changed only while it is empty, because a change could reorder the flits in it.
+  function void set_flit_delay(int link, bit upward, int request_delay, int request_spread,
+                               int response_delay, int response_spread, bit classes_apart);
+    tb_flit_line line = lines[link][upward];
+    bit on = request_delay + request_spread + response_delay + response_spread != 0;
+    if (!line.empty()) begin
+      tb_log::error($sformatf(
+                    "test setup: flit delay of link %0d changed with flits on the way", link));
+      return;
+    end
+    if (request_delay + request_spread > LINK_MAX_DELAY ||
+        response_delay + response_spread > LINK_MAX_DELAY ||
+        (on && (request_delay < 1 || response_delay < 1))) begin
+      tb_log::error($sformatf(
+                    "test setup: flit delay of link %0d outside 1 to %0d", link, LINK_MAX_DELAY));
+      return;
+    end
+    line.fixed[CLASS_REQUEST] = request_delay;
+    line.spread[CLASS_REQUEST] = request_spread;
+    line.fixed[CLASS_RESPONSE] = response_delay;
+    line.spread[CLASS_RESPONSE] = response_spread;
+    line.classes_apart = classes_apart;
+    if (upward) links[link].up_line_on = on;
+    else links[link].down_line_on = on;
   endfunction
 
   function void final_check();

@@ -15,8 +15,12 @@ package tb_tree_pkg;
   localparam int CLASS_REQUEST = int'(SDN_CLASS_REQUEST);
   localparam int CLASS_RESPONSE = int'(SDN_CLASS_RESPONSE);
 
-  // longest credit delay of tb_link_if
+  // longest credit or flit delay of a link
   localparam int LINK_MAX_DELAY = 64;
+
+  // A flit may wait for the flits of both classes that are due before it, at most SDN_CREDITS
+  // of each, so a line that delivers it later has lost it.
+  localparam int LINK_MAX_TRANSIT = LINK_MAX_DELAY + 2 * int'(SDN_CREDITS);
 
   `include "tb_tree_protocol.svh"
   `include "tb_tree_env.svh"
@@ -26,6 +30,7 @@ package tb_tree_pkg;
   `include "tb_tree_stress_tests.svh"
   `include "tb_tree_meet_tests.svh"
   `include "tb_tree_stall_tests.svh"
+  `include "tb_tree_link_tests.svh"
 
   function automatic tb_tree_test create_tree_test(string name, tb_tree_env env);
     case (name)
@@ -87,6 +92,14 @@ package tb_tree_pkg;
       end
       "bcast_stall": begin
         tb_bcast_stall_test test = new(env);
+        return test;
+      end
+      "bcast_flit_delay": begin
+        tb_bcast_flit_delay_test test = new(env);
+        return test;
+      end
+      "bcast_flit_time": begin
+        tb_bcast_flit_time_test test = new(env);
         return test;
       end
       default: return null;

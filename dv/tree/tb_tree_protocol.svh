@@ -81,6 +81,10 @@ class tb_link_monitor;
   longint flits[SDN_CLASSES];
   int peak[SDN_CLASSES];
   longint starved_cycles[SDN_CLASSES];
+  sdn_flit_t on_way[SDN_CLASSES][$];
+  longint on_way_cycle[SDN_CLASSES][$];
+  int transit_min[SDN_CLASSES];
+  int transit_max[SDN_CLASSES];
 
   function new(string label, bit up);
     name   = label;
@@ -90,6 +94,7 @@ class tb_link_monitor;
       peak[c] = 0;
       starved_cycles[c] = 0;
     end
+    clear_transit();
     reset();
   endfunction
 
@@ -97,16 +102,29 @@ class tb_link_monitor;
     foreach (in_flight[c]) begin
       in_flight[c] = 0;
       held[c] = 0;
+      on_way[c].delete();
+      on_way_cycle[c].delete();
     end
     response_taken = 1'b0;
   endfunction
 
+  function void clear_transit();
+    foreach (transit_min[c]) begin
+      transit_min[c] = -1;
+      transit_max[c] = -1;
+    end
+  endfunction
+
   // Both ends are checked against the counts left by the previous cycle, because flit and credit
   // outputs are registered, so a credit pays for flits from the cycle after it reaches the sender.
-  // credit_rx leaves the receiver, and credit_tx reaches the sender after the link wiring delay.
-  function void sample (longint cycle, logic valid, sdn_flit_t flit,
-                        logic [SDN_CLASSES-1:0] credit_rx, logic [SDN_CLASSES-1:0] credit_tx);
+  // valid and flit leave the sender and valid_rx and flit_rx reach the receiver, after the flit
+  // line when one is on. credit_rx leaves the receiver, and credit_tx reaches the sender after the
+  // credit delay line.
+  function void sample (longint cycle, logic valid, sdn_flit_t flit, logic valid_rx,
+                        sdn_flit_t flit_rx, logic [SDN_CLASSES-1:0] credit_rx,
+                        logic [SDN_CLASSES-1:0] credit_tx);
     int flit_class = -1;
+    int arrived_class = -1;
 
     // response credit one cycle after its flit
     if (response_taken && !credit_rx[CLASS_RESPONSE])
@@ -155,9 +173,60 @@ class tb_link_monitor;
                       in_flight[flit_class]
                       ));
       flits[flit_class]++;
-      held[flit_class]++;
+      on_way[flit_class].push_back(flit);
+      on_way_cycle[flit_class].push_back(cycle);
     end
-    response_taken = flit_class == CLASS_RESPONSE;
+
+    // flits reaching the receiver, each the oldest of its class still on its way
+    if (valid_rx) begin
+      arrived_class = is_request_class(flit_rx.msg) ? CLASS_REQUEST : CLASS_RESPONSE;
+      if (on_way[arrived_class].size() == 0) begin
+        tb_log::error($sformatf(
+                      "%s: %s reached the receiver in cycle %0d and was never sent",
+                      name,
+                      describe_flit(
+                          flit_rx
+                      ),
+                      cycle
+                      ));
+      end else begin
+        sdn_flit_t oldest = on_way[arrived_class].pop_front();
+        int transit = int'(cycle - on_way_cycle[arrived_class].pop_front());
+        if (flit_rx != oldest)
+          tb_log::error($sformatf(
+                        "%s: %s reached the receiver in cycle %0d ahead of %s, sent %0d cycles earlier",
+                        name,
+                        describe_flit(
+                            flit_rx
+                        ),
+                        cycle,
+                        describe_flit(
+                            oldest
+                        ),
+                        transit
+                        ));
+        if (transit_min[arrived_class] < 0 || transit < transit_min[arrived_class])
+          transit_min[arrived_class] = transit;
+        if (transit > transit_max[arrived_class]) transit_max[arrived_class] = transit;
+      end
+      held[arrived_class]++;
+    end
+    response_taken = arrived_class == CLASS_RESPONSE;
+
+    foreach (on_way[c])
+    if (on_way[c].size() > 0 && cycle - on_way_cycle[c][0] > longint'(LINK_MAX_TRANSIT)) begin
+      tb_log::error($sformatf(
+                    "%s: %s sent in cycle %0d did not reach the receiver within %0d cycles",
+                    name,
+                    describe_flit(
+                        on_way[c][0]
+                    ),
+                    on_way_cycle[c][0],
+                    LINK_MAX_TRANSIT
+                    ));
+      void'(on_way[c].pop_front());
+      void'(on_way_cycle[c].pop_front());
+    end
 
     // credits reaching the sender
     for (int c = 0; c < SDN_CLASSES; c++) begin
@@ -176,7 +245,8 @@ class tb_link_monitor;
   endfunction
 
   function bit quiet();
-    foreach (in_flight[c]) if (in_flight[c] != 0 || held[c] != 0) return 1'b0;
+    foreach (in_flight[c])
+    if (in_flight[c] != 0 || held[c] != 0 || on_way[c].size() != 0) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -208,6 +278,10 @@ class tb_bcast;
   longint apply_cycle[NUM_LINKS];
   longint ack_cycle[NUM_LINKS];
   longint done_cycle[NUM_LINKS];
+  longint request_arrived[NUM_LINKS];
+  longint apply_arrived[NUM_LINKS];
+  longint ack_arrived[NUM_LINKS];
+  longint done_arrived[NUM_LINKS];
 
   function new(sdn_flit_t first, tb_item fence);
     origin = int'(first.origin);
@@ -223,6 +297,10 @@ class tb_bcast;
       apply_cycle[l] = -1;
       ack_cycle[l] = -1;
       done_cycle[l] = -1;
+      request_arrived[l] = -1;
+      apply_arrived[l] = -1;
+      ack_arrived[l] = -1;
+      done_arrived[l] = -1;
     end
   endfunction
 
@@ -232,6 +310,8 @@ class tb_bcast;
 endclass
 
 // order rules across the links of the tree
+// The cycles of a flit are kept at both ends of its link. Rules about sending use the cycle in
+// which the flit left its sender, and rules about what a node has received use its arrival.
 // A tag is free again once the origin may answer: below the root when the done reaches the origin,
 // at the root when both children have acked. The done of a root fence can still be on its way
 // down when the tag returns, so flits are matched to the oldest fence of their origin and tag that
@@ -245,6 +325,7 @@ class tb_tree_protocol;
   bit hold_level[NUM_LINKS][2];
   longint hold_cycle[NUM_LINKS][2][$];
   bit hold_value[NUM_LINKS][2][$];
+  longint hold_arrived[NUM_LINKS][2][$];
   longint holds_raised;
   tb_item issued[NUM_INSTANCES][$];
   longint answered_count;
@@ -267,6 +348,7 @@ class tb_tree_protocol;
         hold_level[l][d] = 1'b0;
         hold_cycle[l][d].delete();
         hold_value[l][d].delete();
+        hold_arrived[l][d].delete();
       end
     end
     foreach (issued[i]) issued[i].delete();
@@ -288,10 +370,11 @@ class tb_tree_protocol;
       bit busy = 1'b0;
       if (!same_tag(fences[f], flit)) continue;
       if (above >= 0)
-        busy = fences[f].done_cycle[above] < 0 || fences[f].done_cycle[above] >= cycle;
+        busy = fences[f].done_arrived[above] < 0 || fences[f].done_arrived[above] >= cycle;
       else
         foreach (LINK_PARENT[l])
-        if (LINK_PARENT[l] == origin && (fences[f].ack_cycle[l] < 0 || fences[f].ack_cycle[l] >= cycle))
+        if (LINK_PARENT[l] == origin &&
+            (fences[f].ack_arrived[l] < 0 || fences[f].ack_arrived[l] >= cycle))
           busy = 1'b1;
       if (busy)
         tb_log::error($sformatf(
@@ -421,7 +504,7 @@ class tb_tree_protocol;
             no_fence(link, flit, cycle, "arrived at the sender to be forwarded");
             return;
           end
-          if (fence.request_cycle[below] >= cycle)
+          if (fence.request_arrived[below] < 0 || fence.request_arrived[below] >= cycle)
             tb_log::error(
                 $sformatf(
                 "link %0d cycle %0d: %s forwarded before it arrived", link, cycle, fence.name()));
@@ -459,7 +542,7 @@ class tb_tree_protocol;
             return;
           end
           if (fence == null) return;
-          if (top >= 0 && fence.request_cycle[top] >= cycle)
+          if (top >= 0 && (fence.request_arrived[top] < 0 || fence.request_arrived[top] >= cycle))
             tb_log::error($sformatf(
                           "link %0d cycle %0d: %s applied before its request reached the root",
                           link,
@@ -481,7 +564,7 @@ class tb_tree_protocol;
             no_fence(link, flit, cycle, $sformatf("was applied at instance %0d", parent));
             return;
           end
-          if (fence.apply_cycle[above] >= cycle)
+          if (fence.apply_arrived[above] < 0 || fence.apply_arrived[above] >= cycle)
             tb_log::error($sformatf(
                           "link %0d cycle %0d: %s forwarded before it reached instance %0d",
                           link,
@@ -543,7 +626,7 @@ class tb_tree_protocol;
                         fence.name()
                         ));
         foreach (LINK_PARENT[l])
-        if (LINK_PARENT[l] == child && (fence.ack_cycle[l] < 0 || fence.ack_cycle[l] >= cycle))
+        if (LINK_PARENT[l] == child && (fence.ack_arrived[l] < 0 || fence.ack_arrived[l] >= cycle))
           tb_log::error($sformatf(
                         "link %0d cycle %0d: instance %0d acked %s before its child %0d",
                         link,
@@ -569,7 +652,7 @@ class tb_tree_protocol;
         if (parent == ROOT_INSTANCE) begin
           foreach (LINK_PARENT[l])
           if (LINK_PARENT[l] == ROOT_INSTANCE &&
-              (fence.ack_cycle[l] < 0 || fence.ack_cycle[l] >= cycle))
+              (fence.ack_arrived[l] < 0 || fence.ack_arrived[l] >= cycle))
             tb_log::error($sformatf(
                           "link %0d cycle %0d: done for %s before the root had the ack of instance %0d",
                           link,
@@ -579,7 +662,7 @@ class tb_tree_protocol;
                           ));
         end else begin
           int above = link_above(parent);
-          if (fence.done_cycle[above] < 0 || fence.done_cycle[above] >= cycle)
+          if (fence.done_arrived[above] < 0 || fence.done_arrived[above] >= cycle)
             tb_log::error($sformatf(
                           "link %0d cycle %0d: done for %s forwarded before it reached instance %0d",
                           link,
@@ -605,6 +688,42 @@ class tb_tree_protocol;
     endcase
   endfunction
 
+  // The link monitor has checked that the flit is the oldest of its class on its way, so it
+  // belongs to the oldest fence that sent one like it on this link and has not received it.
+  function void arrival(int link, bit upward, sdn_flit_t received, longint cycle);
+    if (received.msg == SDN_MSG_HOLD) begin
+      hold_arrived[link][upward].push_back(cycle);
+      return;
+    end
+    foreach (fences[f]) begin
+      tb_bcast fence = fences[f];
+      if (!same_tag(fence, received)) continue;
+      case (received.msg)
+        SDN_MSG_REQUEST:
+        if (fence.request_cycle[link] >= 0 && fence.request_arrived[link] < 0) begin
+          fence.request_arrived[link] = cycle;
+          return;
+        end
+        SDN_MSG_APPLY:
+        if (fence.apply_cycle[link] >= 0 && fence.apply_arrived[link] < 0) begin
+          fence.apply_arrived[link] = cycle;
+          return;
+        end
+        SDN_MSG_ACK:
+        if (fence.ack_cycle[link] >= 0 && fence.ack_arrived[link] < 0) begin
+          fence.ack_arrived[link] = cycle;
+          return;
+        end
+        SDN_MSG_DONE:
+        if (fence.done_cycle[link] >= 0 && fence.done_arrived[link] < 0) begin
+          fence.done_arrived[link] = cycle;
+          return;
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
   // the origin answers once every node has acked, after the done reached it
   function void fence_answered(int node, tb_item item);
     tb_bcast fence = null;
@@ -626,7 +745,7 @@ class tb_tree_protocol;
     fence.answer_cycle = cycle;
     answered_count++;
     foreach (LINK_CHILD[l])
-    if (fence.apply_cycle[l] < 0 || fence.ack_cycle[l] < 0 || fence.ack_cycle[l] >= cycle)
+    if (fence.apply_cycle[l] < 0 || fence.ack_arrived[l] < 0 || fence.ack_arrived[l] >= cycle)
       tb_log::error($sformatf(
                     "instance %0d: %s answered in cycle %0d before instance %0d acked it",
                     node,
@@ -634,7 +753,7 @@ class tb_tree_protocol;
                     cycle,
                     LINK_CHILD[l]
                     ));
-    if (above >= 0 && (fence.done_cycle[above] < 0 || fence.done_cycle[above] >= cycle))
+    if (above >= 0 && (fence.done_arrived[above] < 0 || fence.done_arrived[above] >= cycle))
       tb_log::error($sformatf(
                     "instance %0d: %s answered in cycle %0d before its done arrived",
                     node,

@@ -125,11 +125,11 @@ class tb_tree_stress_test extends tb_bcast_random_test;
   endfunction
 
   // A raised hold on a link holds every new core fence at its receiver from HOLD_REACH cycles
-  // after the rise until the fall arrives. The sender is held as well, but it may take fences
-  // from the cycle in which its own view falls, and its fall message can then wait for a credit.
-  // The sender is therefore checked only on links that return credits at once, up to
-  // HOLD_REACH + HOLD_CREDIT_WAIT cycles before the fall. Spans that rose before the last call
-  // were checked by it.
+  // after the rise arrives until the fall arrives. The sender is held as well, but it may take
+  // fences from the cycle in which its own view falls, and its fall message can then wait for a
+  // credit. The sender is therefore checked only on links that return credits at once and pass
+  // flits on the wires, up to HOLD_REACH + HOLD_CREDIT_WAIT cycles before the fall. Spans that rose
+  // before the last call were checked by it.
   function void check_hold_spans(string what);
     foreach (LINK_PARENT[l])
     for (int direction = 0; direction < 2; direction++) begin
@@ -138,33 +138,42 @@ class tb_tree_stress_test extends tb_bcast_random_test;
       int sender = upward ? LINK_CHILD[l] : LINK_PARENT[l];
       longint reach = longint'(HOLD_REACH);
       longint margin = reach + longint'(HOLD_CREDIT_WAIT);
-      bit check_sender = (upward ? tree.links[l].up_delay : tree.links[l].down_delay) == 0;
-      longint rise = -1;
-      longint spans[$];
-      foreach (tree.protocol.hold_cycle[l][upward][h]) begin
-        longint when = tree.protocol.hold_cycle[l][upward][h];
-        if (tree.protocol.hold_value[l][upward][h]) rise = when;
-        else if (rise >= 0) begin
-          spans.push_back(rise);
-          spans.push_back(when);
-          rise = -1;
-        end
-      end
-      if (rise >= 0) begin
-        spans.push_back(rise);
-        spans.push_back(tree.cycle + 1);
-      end
-      for (int k = 0; k + 1 < spans.size(); k += 2) begin
-        if (spans[k] < checked_until) continue;
+      bit check_sender = upward ? tree.links[l].up_delay == 0 && !tree.links[l].up_line_on :
+          tree.links[l].down_delay == 0 && !tree.links[l].down_line_on;
+      longint sent[$];
+      longint arrived[$];
+      hold_spans(tree.protocol.hold_cycle[l][upward], tree.protocol.hold_value[l][upward], sent);
+      hold_spans(tree.protocol.hold_arrived[l][upward], tree.protocol.hold_value[l][upward],
+                 arrived);
+      for (int k = 0; k + 1 < sent.size(); k += 2) begin
+        if (sent[k] < checked_until) continue;
         holds_checked++;
-        check_span(what, receiver, l, upward, spans[k], spans[k+1], spans[k] + reach,
-                   spans[k+1] - 1);
+        if (k + 1 < arrived.size())
+          check_span(what, receiver, l, upward, arrived[k], arrived[k+1], arrived[k] + reach,
+                     arrived[k+1] - 1);
         if (check_sender)
-          check_span(what, sender, l, upward, spans[k], spans[k+1], spans[k] + reach,
-                     spans[k+1] - margin);
+          check_span(what, sender, l, upward, sent[k], sent[k+1], sent[k] + reach,
+                     sent[k+1] - margin);
       end
     end
     checked_until = tree.cycle + 1;
+  endfunction
+
+  // rise and fall cycles in pairs, a hold still raised ending after this cycle
+  function void hold_spans(longint cycles[$], bit values[$], ref longint spans[$]);
+    longint rise = -1;
+    foreach (cycles[h]) begin
+      if (values[h]) rise = cycles[h];
+      else if (rise >= 0) begin
+        spans.push_back(rise);
+        spans.push_back(cycles[h]);
+        rise = -1;
+      end
+    end
+    if (rise >= 0) begin
+      spans.push_back(rise);
+      spans.push_back(tree.cycle + 1);
+    end
   endfunction
 
   function void check_span(string what, int node, int link, bit upward, longint rise, longint fall,
