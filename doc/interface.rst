@@ -967,9 +967,10 @@ Link delay
    SDN_CREDITS flits per loop otherwise. The latency figures of this
    document assume links without delay. The four-instance testbench delays
    credit pulses by up to 64 cycles (``bcast_backpressure``,
-   ``bcast_flood``, ``bcast_stall`` and ``bcast_apply_room``) but never
-   delays flits, so flit delay and a change of class order on the way have
-   not been tested.
+   ``bcast_flood``, ``bcast_stall`` and ``bcast_apply_room``), and flits by
+   a fixed or random 1 to 64 cycles, with response-class flits passing
+   request-class flits on the way in ``bcast_flit_delay`` and with a fixed
+   delay on every link in ``bcast_flit_time``.
 
 .. list-table:: Messages
    :header-rows: 1

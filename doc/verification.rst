@@ -751,12 +751,19 @@ accepts the answer.
      - 00
      - leaf below instance 1, two hops from the root
 
-Flits pass from sender to receiver in the same cycle. The credit pulses of
-each link direction pass through a delay line of 0 to 64 cycles that a test
-sets while the link is idle, which holds the sender back as a slow receiver
-would. Ports without a link are tied off and must stay idle.
+The credit pulses of each link direction pass through a delay line of 0 to
+64 cycles that a test sets while the link is idle, which holds the sender
+back as a slow receiver would. Flits pass from sender to receiver in the
+same cycle unless a test turns on the flit line of the link direction. The
+line delays each flit by a fixed number of cycles for its class plus a
+random part, 1 to 64 cycles in all, keeps the flits of each class in order
+and delivers at most one flit a cycle, the one due first. It either keeps
+the order of all flits or lets the two classes pass each other, and it is
+emptied by a reset of the tree and changed only while empty. Ports without a
+link are tied off and must stay idle.
 
-A monitor on each link direction checks the following:
+A monitor on each link direction checks the following at the sender's and
+the receiver's ports:
 
 * At most SDN_CREDITS flits of a class are in flight, counting the credits as
   they reach the sender after the delay line. A credit pays for flits from
@@ -770,6 +777,11 @@ A monitor on each link direction checks the following:
   next cycle, before the delay line, and sends no other response-class
   credit, because that class is consumed on arrival.
 * Every hold message changes the level last sent on its link direction.
+* Each flit that reaches the receiver equals the oldest flit of its class
+  that was sent and has not yet arrived, and no flit stays on its way longer
+  than LINK_MAX_TRANSIT (72) cycles, the longest line delay plus
+  SDN_CREDITS flits of each class due ahead of it. A link that loses, adds,
+  duplicates, merges or reorders flits within a class is therefore reported.
 
 A checker across the links follows every broadcast fence from its first
 flit to its last done:
@@ -795,7 +807,11 @@ flit to its last done:
 The root may give a tag to a new fence while the dones of the fence that
 last used it are still on their way down. A flit is therefore matched to the
 oldest fence of its origin and tag that still waits for that flit on that
-link, never by origin and tag alone. A reset of the tree drops every fence,
+link, never by origin and tag alone. The checker keeps both the cycle in
+which a flit left its sender and the cycle in which it reached its receiver.
+Rules about what a node has received (a forward, an ack, a done, an answer
+or a free tag) use the arrival, and the rule that both children get an apply
+in one cycle uses the departure. A reset of the tree drops every fence,
 tag, credit count and hold level that the checker holds, as the reset rule of
 the interface requires of the instances.
 
@@ -811,14 +827,16 @@ request past the bound is reported with its instance, and the report lists
 every request that waited longer than the bound without growth, with its
 covering fences and the cycle of the last one.
 
-The two stress tests also check the restart hold at both ends of every link.
+The stress tests (``bcast_flood``, ``bcast_walk_mix`` and
+``bcast_flit_delay``) also check the restart hold at both ends of every link.
 An instance that receives a raised hold may take no core fence from 4 cycles
 after its arrival until the fall arrives. The sender may take none from 4
 cycles after the rise until 8 cycles before the fall, which is checked only on
-links that return credits at once, because a fall can wait for a credit after
-the sender's own view has dropped. These tests remap at most one leaf per VM at
-a time until its fence is answered, while ``bcast_random`` can leave a VS and a
-G-stage remap of one VM pending together.
+links that return credits at once and pass flits without delay, because a fall
+can wait for a credit after the sender's own view has dropped. These tests
+remap at most one leaf per VM at a time until its fence is answered, while
+``bcast_random`` can leave a VS and a G-stage remap of one VM pending
+together.
 
 On seeds 1 to 3 (seed 1 through ``make test UNIT=dv/tree TEST=bcast_flood``,
 seeds 2 and 3 with the same binary) ``bcast_flood`` passes with 16 to 18
@@ -844,6 +862,48 @@ translation behind a held response is not answered. With leaf 2 quiet no
 hold came from it, and the longest wait at a port was 859 to 1,016 cycles,
 under holds raised by the other instances. Every local fence that was
 handshaken was answered within 11 cycles.
+
+``bcast_flit_delay`` and ``bcast_flit_time`` pass on seed 1 (``make test
+UNIT=dv/tree TEST='bcast_flit_*'``) in 34 and 8 seconds of simulator CPU
+time. In ``bcast_flit_delay`` 177 and 120 response flits passed earlier
+request flits in the two phases with the classes apart, the links ran out
+of request credit for 105, 1,420 and 2,748 cycles in the three phases, and
+71 restart holds rose on the links and were checked at their receivers.
+``bcast_flit_time`` measured the response times below, in cycles from the
+handshake, over its four forms. Every fence from instances 0 to 2 was
+answered exactly at its T, and every fence from instance 3 was answered 5 to
+8 cycles before it, because no other instance sits at depth 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - F
+     - Instance 0 (d = 0)
+     - Instances 1 and 2 (d = 1)
+     - Instance 3 (d = 2)
+   * - 1
+     - 22 to 25 (T 22 to 25)
+     - 28 to 31 (T 28 to 31)
+     - 29 to 31 (T 34 to 37)
+   * - 8
+     - 50 to 53 (T 50 to 53)
+     - 70 to 73 (T 70 to 73)
+     - 85 (T 90 to 93)
+   * - 24
+     - 114 to 117 (T 114 to 117)
+     - 166 to 169 (T 166 to 169)
+     - 213 (T 218 to 221)
+
+Each check added with the flit line was seen to fail once, on seed 1, in a
+run of a throw-away edit of the testbench that was not kept. A done dropped
+on link 0 was reported as not delivered within 72 cycles, a done delivered
+twice as never sent (and dkt_sdn_track asserted), and two applies swapped on
+link 0 as arriving ahead of the older one. Arrivals recorded 40 cycles late
+broke the forward, ack, done and answer rules, and one extra cycle on link 2
+down, or a random extra cycle on every flit, broke the transit check and T.
+Hold falls recorded 300 cycles late were reported as core fences taken under
+a hold, and lines that kept the classes in order failed the cover of a
+response passing a request.
 
 A tree run shows up to 10,000 error lines, so that a known issue is matched
 against every error that the run found.
@@ -980,6 +1040,29 @@ answer on. The model decides which table changes a fence covers.
        fence's handshake, a broadcast answer must wait on its stalled core,
        a broadcast must be handshaken while another instance stalls, and
        every link with a delay of 40 or more must run out of credit.
+   * - bcast_flit_delay
+     - Fences of every form from cores 6 and 7 of every instance, 60% of
+       them broadcast and most broadcasts with a remap, over translations on
+       the other cores, in three phases of 1,200 translations. First each
+       link direction delays both classes by its own fixed 1 to 9 cycles and
+       keeps them in order. Then requests take 1 to 24 cycles and responses
+       1 to 4 at random with the classes apart and credit delays of up to
+       16, and cold misses at instance 3 under broadcast context fences of
+       the walking VM from the other instances must raise the restart hold.
+       Last, requests take 48 to 64 cycles, responses 1 or 2 and credits
+       24. Every flit of the first phase must take exactly its set delay, a
+       response flit must pass a request flit in each later phase, and a link
+       must run out of request credit in the last.
+   * - bcast_flit_time
+     - A lone broadcast fence of four forms (sfence.vma x0, x0, hfence.gvma
+       x0, vmid, hfence.vvma va, asid and hfence.gvma gpa, vmid) from every
+       instance, with the same flit delay F of 1, 8 and 24 cycles on every
+       link, no translation in the tree and every core accepting its
+       responses. Each must be answered within T of the interface's Response
+       time of a broadcast fence, with D = 2 and P = 0 for the forms without
+       an address, 3 for hfence.vvma and 1 for hfence.gvma (no G leaf size
+       is held, because nothing is translated). Every flit must take exactly
+       F cycles.
 
 Requests that meet
 ------------------

@@ -177,10 +177,7 @@ class tb_bcast_flit_delay_test extends tb_bcast_walk_mix_test;
   endtask
 endclass
 
-// Response time of a lone broadcast fence from every origin with the same flit delay F on every
-// link, against T = 2 x (d + D) x (2 + F) + 10 + P of the interface. No translation is sent, so
-// the arrays are idle and empty, no G leaf size is held and P is 3 for the L2 probe forms, 1 for
-// hfence.gvma with an address and 0 for the others.
+// a lone broadcast fence from every origin with the same flit delay on every link, against T
 class tb_bcast_flit_time_test extends tb_tree_test;
   localparam int TREE_DEPTH = 2;
   localparam int IDLE_GAP = 16;
@@ -198,6 +195,8 @@ class tb_bcast_flit_time_test extends tb_tree_test;
     build_world(2, 1, 1, 4);
   endfunction
 
+  // P of T. No translation is sent, so the arrays stay empty and no G leaf size is held, which
+  // leaves 1 cycle for the G-TLB probe of hfence.gvma with an address.
   function int probe_cycles(int form);
     if (!form[1]) return 0;
     return form / 4 == GROUP_HFENCE_GVMA ? 1 : 3;
