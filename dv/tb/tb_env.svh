@@ -1,4 +1,10 @@
 class tb_env;
+  // handshake to response valid of a request answered without a lookup
+  localparam int QUICK_LATENCY = 2;
+
+  // core fences that the rotation may take ahead of a waiting one
+  localparam int ROTATION_LIMIT = 9;
+
   virtual tb_dut_if vif;
   tb_random rng;
   tb_core_agent cores[NUM_CORES];
@@ -13,7 +19,21 @@ class tb_env;
   longint hang_cycles;
   bit hung;
   bit bound_checks;
+  bit latency_checks;
   longint reset_count;
+
+  // port rules watched every cycle
+  bit was_in_reset;
+  longint last_stall_cycle;
+  int passed_over[NUM_CORES];
+  logic [NUM_CORES-1:0] held_resp_ready;
+  logic held_ar_ready;
+  logic [NUM_CORES-1:0] held_resp_valid;
+  logic [NUM_CORES-1:0] held_req_ready;
+  logic held_ar_valid;
+  logic held_rst_n;
+  logic [NUM_CORES-1:0] held_req_valid;
+  core_req_t [NUM_CORES-1:0] held_req;
 
   // read addresses with their handshake cycles, kept while a test asks for them
   bit log_reads;
@@ -35,8 +55,12 @@ class tb_env;
     hang_cycles = 20000;
     hung = 1'b0;
     bound_checks = 1'b1;
+    latency_checks = 1'b1;
     reset_count = 0;
     log_reads = 1'b0;
+    was_in_reset = 1'b1;
+    last_stall_cycle = -1;
+    foreach (passed_over[c]) passed_over[c] = 0;
   endfunction
 
   // response bound of a translation while memory answers within M cycles
@@ -56,7 +80,13 @@ class tb_env;
       cycle++;
       #(DRIVE_DELAY);
       drive();
-      #(SAMPLE_DELAY);
+      #(SAMPLE_DELAY - 3);
+      flip_ready_inputs();
+      #1;
+      check_ready_paths();
+      #1;
+      check_request_paths();
+      #1;
       sample ();
     end
   endtask
@@ -95,10 +125,13 @@ class tb_env;
     if (!vif.rst_n) begin
       check_reset_outputs();
       foreach (cores[c]) cores[c].drop_in_flight();
+      foreach (passed_over[c]) passed_over[c] = 0;
       axi.flush();
       last_progress = cycle;
+      was_in_reset = 1'b1;
       return;
     end
+    check_ports();
 
     // fence answers go to the model ahead of the translations answered in the same cycle
     foreach (cores[c]) sample_accept(c);
@@ -117,7 +150,129 @@ class tb_env;
       tb_log::error($sformatf("no request accepted or answered for %0d cycles", hang_cycles));
       report_outstanding();
     end
-    if (bound_checks && cycle % 64 == 0) check_bounds();
+    if (bound_checks) check_bounds();
+  endfunction
+
+  function void check_ports();
+    check_first_cycle();
+    check_fence_grants();
+    mark_quick_requests();
+  endfunction
+
+  function void check_first_cycle();
+    if (was_in_reset && (vif.core_req_ready != '0 || vif.axi_r_ready))
+      tb_log::error($sformatf(
+                    "ready outputs high in the first cycle after reset: core_req_ready %b r_ready %b",
+                    vif.core_req_ready,
+                    vif.axi_r_ready
+                    ));
+    was_in_reset = 1'b0;
+  endfunction
+
+  // A waiting fence with rs1 x0 and no broadcast meets no admission condition that another core
+  // fence does not also meet, so it is eligible in every cycle in which another is taken.
+  function void check_fence_grants();
+    int granted = 0;
+    foreach (cores[c])
+    if (vif.core_req_valid[c] && vif.core_req_ready[c] && vif.core_req[c].op != OP_TRANSLATE)
+      granted++;
+    if (granted > 1)
+      tb_log::error($sformatf(
+                    "%0d fences taken in one cycle: valid %b ready %b",
+                    granted,
+                    vif.core_req_valid,
+                    vif.core_req_ready
+                    ));
+    foreach (cores[c]) begin
+      core_req_t req = vif.core_req[c];
+      if (!vif.core_req_valid[c] || vif.core_req_ready[c] || req.op == OP_TRANSLATE ||
+          !req.rs1_x0 || req.broadcast) begin
+        passed_over[c] = 0;
+        continue;
+      end
+      passed_over[c] += granted;
+      if (passed_over[c] > ROTATION_LIMIT && passed_over[c] - granted <= ROTATION_LIMIT)
+        tb_log::error($sformatf(
+                      "core %0d: %0d fences of other cores taken while its %s waited: %s",
+                      c,
+                      passed_over[c],
+                      req.op.name(),
+                      describe_request(
+                          req
+                      )
+                      ));
+    end
+  endfunction
+
+  // only a request taken alone into an idle block is timed
+  function void mark_quick_requests();
+    int busy = 0;
+    int taken = 0;
+    if (!latency_checks) return;
+    foreach (cores[c]) begin
+      busy += cores[c].in_flight();
+      if (cores[c].current != null && vif.core_req_ready[c]) taken++;
+    end
+    if (busy != 0 || taken != 1) return;
+    foreach (cores[c])
+    if (cores[c].current != null && vif.core_req_ready[c])
+      cores[c].current.quick = answered_without_lookup(cores[c].current.req);
+  endfunction
+
+  // Inputs are changed for one step before the sample and then restored. No valid output may
+  // follow the ready inputs, and the ready of an offered translation may follow neither them nor
+  // the requests of other cores.
+  function void flip_ready_inputs();
+    held_rst_n = vif.rst_n;
+    held_resp_ready = vif.core_resp_ready;
+    held_ar_ready = vif.axi_ar_ready;
+    held_resp_valid = vif.core_resp_valid;
+    held_req_ready = vif.core_req_ready;
+    held_ar_valid = vif.axi_ar_valid;
+    vif.core_resp_ready = ~held_resp_ready;
+    vif.axi_ar_ready = ~held_ar_ready;
+  endfunction
+
+  function void check_ready_paths();
+    logic [NUM_CORES-1:0] moved = (vif.core_req_ready ^ held_req_ready) & vif.core_req_valid;
+    if (held_rst_n && vif.rst_n && (vif.core_resp_valid != held_resp_valid ||
+                                    vif.axi_ar_valid != held_ar_valid || moved != '0))
+      tb_log::error($sformatf(
+                    "outputs follow the ready inputs within a cycle: core_resp_valid %b to %b, ar_valid %b to %b, core_req_ready %b to %b",
+                    held_resp_valid,
+                    vif.core_resp_valid,
+                    held_ar_valid,
+                    vif.axi_ar_valid,
+                    held_req_ready,
+                    vif.core_req_ready
+                    ));
+    vif.core_resp_ready = held_resp_ready;
+    vif.axi_ar_ready = held_ar_ready;
+
+    // idle cores offer an identity translation
+    held_req_valid = vif.core_req_valid;
+    held_req = vif.core_req;
+    foreach (held_req[c])
+    if (!held_req_valid[c]) begin
+      vif.core_req_valid[c] = 1'b1;
+      vif.core_req[c] = '0;
+    end
+  endfunction
+
+  function void check_request_paths();
+    logic [NUM_CORES-1:0] translations = '0;
+    logic [NUM_CORES-1:0] moved;
+    foreach (held_req[c]) translations[c] = held_req_valid[c] && held_req[c].op == OP_TRANSLATE;
+    moved = (vif.core_req_ready ^ held_req_ready) & translations;
+    if (held_rst_n && vif.rst_n && moved != '0)
+      tb_log::error($sformatf(
+                    "ready of offered translations %b follows the requests of other cores: %b to %b",
+                    translations,
+                    held_req_ready,
+                    vif.core_req_ready
+                    ));
+    vif.core_req_valid = held_req_valid;
+    vif.core_req = held_req;
   endfunction
 
   function void sample_accept(int c);
@@ -152,9 +307,24 @@ class tb_env;
     if (item != null && item.valid_cycle < 0) begin
       item.valid_cycle = cycle;
       item.port_stalls = agent.port_stalls - item.port_stall_mark;
+      if (item.quick && cycle - item.accept_cycle > longint'(QUICK_LATENCY))
+        tb_log::error($sformatf(
+                      "core %0d %s id %0d: answered %0d cycles after its handshake in an idle block, at most %0d: %s",
+                      c,
+                      item.name,
+                      item.req.id,
+                      cycle - item.accept_cycle,
+                      QUICK_LATENCY,
+                      describe_request(
+                          item.req
+                      )
+                      ));
     end
+
+    // the bound leaves out every cycle in which any core holds a response back
     if (!agent.resp_ready) begin
-      stall_cycles++;
+      if (last_stall_cycle != cycle) stall_cycles++;
+      last_stall_cycle = cycle;
       agent.port_stalls++;
       return;
     end

@@ -27,7 +27,10 @@ class tb_l1_hit_rate_test extends tb_case_list;
     end
   endfunction
 
+  tb_item hits[$];
+
   function void queue_requests(int count, bit alternate);
+    hits.delete();
     foreach (env.cores[c])
     for (int i = 0; i < count; i++) begin
       bit virt = alternate ? i[0] : 1'b1;
@@ -37,8 +40,29 @@ class tb_l1_hit_rate_test extends tb_case_list;
       ) : request(
           host[c], host_va[c][page] + 64'h18, ACC_LOAD
       );
-      void'(send(c, req, $sformatf("page %0d virt %0d", page, virt)));
+      hits.push_back(send(c, req, $sformatf("page %0d virt %0d", page, virt)));
     end
+  endfunction
+
+  // every request is an l1 hit, answered two cycles after its handshake
+  function void check_hit_latency(string name);
+    longint slowest = 0;
+    int late = 0;
+    foreach (hits[i]) begin
+      longint latency = hits[i].valid_cycle - hits[i].accept_cycle - hits[i].port_stalls;
+      if (hits[i].valid_cycle < 0) continue;
+      if (latency > slowest) slowest = latency;
+      if (latency > 2) late++;
+    end
+    tb_log::measure({name, "_latency_max"}, $sformatf("%0d", slowest));
+    if (late != 0)
+      tb_log::error($sformatf(
+                    "%s: %0d of %0d l1 hits answered later than 2 cycles after their handshake, the slowest after %0d",
+                    name,
+                    late,
+                    hits.size(),
+                    slowest
+                    ));
   endfunction
 
   // accepted requests and answers per cycle over a window in steady state
@@ -66,6 +90,7 @@ class tb_l1_hit_rate_test extends tb_case_list;
                     answer_rate
                     ));
     drain(name);
+    check_hit_latency(name);
   endtask
 
   virtual task body();

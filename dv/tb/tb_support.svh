@@ -66,6 +66,7 @@ class tb_item;
   longint not_before;
   int fence_id;
   int seen_version;
+  bit quick;
 
   function new(core_req_t request, string label);
     req = request;
@@ -86,6 +87,7 @@ class tb_item;
     not_before = -1;
     fence_id = -1;
     seen_version = -1;
+    quick = 1'b0;
   endfunction
 
   function void expect_status(resp_status_e status);
@@ -159,6 +161,18 @@ function automatic core_resp_t unpack_response(response_bits_t bits, logic [REQ_
   resp.pbmt = bits[143:142];
   resp.implicit_access = bits[144];
   return resp;
+endfunction
+
+// identity requests, and those that fail the address checks
+function automatic bit answered_without_lookup(core_req_t req);
+  logic [MODE_W-1:0] vs_mode = req.satp.mode;
+  logic [MODE_W-1:0] g_mode = req.virt ? req.hgatp.mode : MODE_BARE;
+  if (req.op != OP_TRANSLATE) return 1'b0;
+  if (vs_mode == MODE_SV39) return req.rs1[63:38] != '0 && req.rs1[63:38] != '1;
+  if (vs_mode == MODE_SV48) return req.rs1[63:47] != '0 && req.rs1[63:47] != '1;
+  if (g_mode == MODE_SV39) return req.rs1[63:41] != '0;
+  if (g_mode == MODE_SV48) return req.rs1[63:50] != '0;
+  return 1'b1;
 endfunction
 
 // expected response at one table version, and the references of a cold walk

@@ -74,6 +74,16 @@ class tb_tree_env;
   bit trace_fences;
   int trace_reads;
 
+  // link outputs as they left the last clock edge
+  bit held_rst_n;
+  bit links_after_reset;
+  logic held_down_valid[NUM_LINKS];
+  sdn_flit_t held_down_flit[NUM_LINKS];
+  logic [SDN_CLASSES-1:0] held_down_credit_rx[NUM_LINKS];
+  logic held_up_valid[NUM_LINKS];
+  sdn_flit_t held_up_flit[NUM_LINKS];
+  logic [SDN_CLASSES-1:0] held_up_credit_rx[NUM_LINKS];
+
   function new(virtual tb_dut_if duts[NUM_INSTANCES], virtual tb_link_if link_ifs[NUM_LINKS],
                longint unsigned seed);
     rng = new(seed);
@@ -91,10 +101,14 @@ class tb_tree_env;
     protocol = new();
     cycle = 0;
     reset_count = 0;
+    links_after_reset = 1'b1;
     foreach (late_count[i]) late_count[i] = 0;
 
     // the tree checks the response bound itself, with the growth for covering fences
     foreach (envs[i]) envs[i].bound_checks = 1'b0;
+
+    // applies from the tree can keep an instance busy with no request of its own in flight
+    foreach (envs[i]) envs[i].latency_checks = 1'b0;
 
     // +trace_reads takes a mask of instances
     trace_links  = $test$plusargs("trace_links");
@@ -108,8 +122,16 @@ class tb_tree_env;
       cycle++;
       foreach (envs[i]) envs[i].cycle = cycle;
       #(DRIVE_DELAY);
+      hold_link_outputs();
       foreach (envs[i]) envs[i].drive();
-      #(SAMPLE_DELAY);
+      #(SAMPLE_DELAY - 3);
+      foreach (envs[i]) envs[i].flip_ready_inputs();
+      #1;
+      foreach (envs[i]) envs[i].check_ready_paths();
+      #1;
+      foreach (envs[i]) envs[i].check_request_paths();
+      check_link_outputs();
+      #1;
       sample_instances();
       sample_links();
       track_fences();
@@ -128,6 +150,7 @@ class tb_tree_env;
       foreach (envs[i]) envs[i].sample();
       return;
     end
+    foreach (envs[i]) envs[i].check_ports();
     foreach (envs[i]) foreach (envs[i].cores[c]) note_handshake(i, c);
     foreach (envs[i]) foreach (envs[i].cores[c]) envs[i].sample_accept(c);
     foreach (envs[i]) foreach (envs[i].cores[c]) fence_first[i][c] = envs[i].fence_response(c);
@@ -148,7 +171,7 @@ class tb_tree_env;
                       ));
         instance_env.report_outstanding();
       end
-      if (cycle % 64 == 0) check_bounds(i);
+      check_bounds(i);
     end
   endfunction
 
@@ -289,12 +312,44 @@ class tb_tree_env;
     fences = open;
   endfunction
 
+  // Flit and credit outputs are registered, so the core and memory inputs driven after the edge
+  // must not move them within the cycle.
+  function void hold_link_outputs();
+    held_rst_n = envs[0].vif.rst_n;
+    foreach (links[l]) begin
+      held_down_valid[l]  = links[l].down_valid;
+      held_down_flit[l]   = links[l].down_flit;
+      held_down_credit_rx[l] = links[l].down_credit_rx;
+      held_up_valid[l]    = links[l].up_valid;
+      held_up_flit[l]     = links[l].up_flit;
+      held_up_credit_rx[l] = links[l].up_credit_rx;
+    end
+  endfunction
+
+  function void check_link_outputs();
+    if (!held_rst_n || in_reset()) return;
+    foreach (links[l])
+    if (links[l].down_valid != held_down_valid[l] || links[l].up_valid != held_up_valid[l] ||
+        (held_down_valid[l] && links[l].down_flit != held_down_flit[l]) ||
+        (held_up_valid[l] && links[l].up_flit != held_up_flit[l]) ||
+        links[l].down_credit_rx != held_down_credit_rx[l] ||
+        links[l].up_credit_rx != held_up_credit_rx[l])
+      tb_log::error($sformatf("link %0d: flit or credit output changed within cycle %0d", l, cycle));
+  endfunction
+
   function void sample_links();
-    if (in_reset()) begin
+    if (in_reset() || links_after_reset) begin
       foreach (links[l])
       if (links[l].down_valid || links[l].up_valid || links[l].down_credit_rx != '0 ||
           links[l].up_credit_rx != '0)
-        tb_log::error($sformatf("link %0d: valid or credit output high in reset", l));
+        tb_log::error($sformatf(
+                      "link %0d: valid or credit output high %s",
+                      l,
+                      in_reset() ? "in reset" : "in the first cycle after reset"
+                      ));
+      links_after_reset = in_reset();
+    end
+    if (in_reset()) begin
       foreach (monitors[l]) begin
         monitors[l][0].reset();
         monitors[l][1].reset();
