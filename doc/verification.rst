@@ -26,6 +26,36 @@ from the model's error map. The scoreboard checks every response field
 against the model and that every request is answered exactly once within the
 bound of the interface specification.
 
+The env also checks the port rules of the interface in every cycle of every
+test. Three time units before it samples, it inverts the ready inputs
+(``core_resp_ready_i`` and ``axi_ar_ready_i``) for one unit. No response or
+AR valid may change, and neither may the ready of an offered request. In the
+next unit every idle core offers an identity translation, and the ready of
+every offered translation must not change. The inputs are restored before
+the sample, so no clock edge sees them, but ``make coverage`` counts the
+combinational logic that they evaluate. The env further requires the
+following:
+
+* At most one fence is handshaken per cycle in an instance.
+* A waiting fence with rs1 x0 and without ``broadcast`` sees at most nine
+  fences of other cores handshaken before its own. Every admission condition
+  of such a fence also holds for any other core fence, so it is eligible in
+  every cycle in which another is taken.
+* Every ready output is low in the first cycle after reset.
+* An identity request, or one that fails the address checks, handshaken
+  alone while no other request is outstanding has its response valid at most
+  2 cycles later. This check is off in ``dv/tree``, where applies from
+  other instances can keep an instance busy. l1_hit_rate and l1_hit_global
+  require the same latency of every L1 hit in their measuring windows.
+* The response bound holds in every cycle for every outstanding request. A
+  cycle in which any core holds a response back is left out once, however
+  many cores hold one.
+
+The assertions on known outputs (``core_resp_known``, ``axi_ar_known`` and
+``link_known``) use ``$isunknown``, which Verilator folds to zero because it
+simulates two states, so they cannot fail in ``dv/tb`` or ``dv/tree``. Known
+outputs are checked only by the reset check of ``make gate`` in Icarus.
+
 The model also tracks fences. Every table change made after the tables are
 sealed is recorded with the fences that cover it, and each fence enters the
 model at its request handshake with its instance, and again when its
@@ -770,6 +800,9 @@ A monitor on each link direction checks the following:
   next cycle, before the delay line, and sends no other response-class
   credit, because that class is consumed on arrival.
 * Every hold message changes the level last sent on its link direction.
+* Flit and credit outputs do not change between the clock edge and the
+  sample, while the core and AXI inputs are driven, because they are
+  registered. They are low in reset and in the first cycle after it.
 
 A checker across the links follows every broadcast fence from its first
 flit to its last done:
