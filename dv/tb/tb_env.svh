@@ -128,7 +128,7 @@ class tb_env;
       foreach (passed_over[c]) passed_over[c] = 0;
       axi.flush();
       last_progress = cycle;
-      was_in_reset = 1'b1;
+      was_in_reset  = 1'b1;
       return;
     end
     check_ports();

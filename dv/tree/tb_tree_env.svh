@@ -317,12 +317,12 @@ class tb_tree_env;
   function void hold_link_outputs();
     held_rst_n = envs[0].vif.rst_n;
     foreach (links[l]) begin
-      held_down_valid[l]  = links[l].down_valid;
-      held_down_flit[l]   = links[l].down_flit;
+      held_down_valid[l]     = links[l].down_valid;
+      held_down_flit[l]      = links[l].down_flit;
       held_down_credit_rx[l] = links[l].down_credit_rx;
-      held_up_valid[l]    = links[l].up_valid;
-      held_up_flit[l]     = links[l].up_flit;
-      held_up_credit_rx[l] = links[l].up_credit_rx;
+      held_up_valid[l]       = links[l].up_valid;
+      held_up_flit[l]        = links[l].up_flit;
+      held_up_credit_rx[l]   = links[l].up_credit_rx;
     end
   endfunction
 
@@ -334,7 +334,8 @@ class tb_tree_env;
         (held_up_valid[l] && links[l].up_flit != held_up_flit[l]) ||
         links[l].down_credit_rx != held_down_credit_rx[l] ||
         links[l].up_credit_rx != held_up_credit_rx[l])
-      tb_log::error($sformatf("link %0d: flit or credit output changed within cycle %0d", l, cycle));
+      tb_log::error($sformatf("link %0d: flit or credit output changed within cycle %0d", l, cycle
+                    ));
   endfunction
 
   function void sample_links();
