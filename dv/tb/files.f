@@ -15,6 +15,7 @@ dv/tb/tb_l2_probe_monitor.sv
 dv/tb/tb_l2_guard_monitor.sv
 dv/tb/tb_epoch_monitor.sv
 dv/tb/tb_sweep_monitor.sv
+dv/tb/tb_note_monitor.sv
 dv/tb/tb_hold_monitor.sv
 dv/tb/tb_arrays_top_monitor.sv
 dv/tb/tb_arrays_ctx_monitor.sv

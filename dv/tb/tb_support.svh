@@ -225,6 +225,11 @@ class tb_probe;
   static longint odd_steps = 0;
   static longint sweeps = 0;
   static longint sweep_max = 0;
+  static longint context_notes[CTX_ENTRIES];
+  static longint last_note_cycle[CTX_ENTRIES];
+  static longint note_ring[CTX_ENTRIES][16];
+  static int last_note_ctx = -1;
+  static longint urgent_cycles = 0;
 
   static function void l2_lookup(int core, logic force_walk);
     l2_lookups[core]++;
@@ -234,6 +239,22 @@ class tb_probe;
   static function void sweep(longint cycles);
     sweeps++;
     if (cycles > sweep_max) sweep_max = cycles;
+  endfunction
+
+  static function void context_note(int ctx_idx, longint cycle);
+    note_ring[ctx_idx][4'(context_notes[ctx_idx])] = cycle;
+    context_notes[ctx_idx]++;
+    last_note_cycle[ctx_idx] = cycle;
+    last_note_ctx = ctx_idx;
+  endfunction
+
+  static function bit note_in(int ctx_idx, longint cycle);
+    foreach (note_ring[ctx_idx][i]) if (note_ring[ctx_idx][i] == cycle) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  static function void scrub_sample(logic scrub_urgent);
+    if (scrub_urgent) urgent_cycles++;
   endfunction
 
   static function void fence_blocked();
