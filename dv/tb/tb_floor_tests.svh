@@ -342,3 +342,276 @@ class tb_floor_park_test extends tb_fence_base;
     return value;
   endfunction
 endclass
+
+// The floor vm's context is fenced as soon as a fill note of its current epoch reaches dkt_ctx,
+// in bursts that follow quiet sweeps, so that its epoch climbs as fast as the used bit allows.
+class tb_floor_note_park_test extends tb_floor_park_test;
+  localparam int SKIP_EVERY = 8;
+  localparam longint NOTE_WAIT_LIMIT = 200;
+
+  longint quiet_sweeps;
+  int burst_limit;
+  int floor_ctx;
+
+  // floor fences by outcome
+  int advanced;
+  int skipped;
+  int unchecked;
+
+  // bursts
+  int bursts;
+  longint best_steps;
+  longint best_cycles;
+  longint steps_max;
+
+  function new(tb_env test_env);
+    super.new(test_env);
+    fence_limit = 3000;
+    quiet_sweeps = 2;
+    burst_limit = 600;
+    floor_ctx = -1;
+    advanced = 0;
+    skipped = 0;
+    unchecked = 0;
+    bursts = 0;
+    best_steps = 0;
+    best_cycles = 0;
+    steps_max = 0;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    void'($value$plusargs("quiet_sweeps=%d", quiet_sweeps));
+    void'($value$plusargs("burst=%d", burst_limit));
+  endfunction
+
+  // wakes after the monitors of the edge, so a fence sent now is offered in this cycle
+  task next_cycle();
+    @(posedge env.vif.clk);
+    #0;
+  endtask
+
+  function bit note_between(longint first, longint last);
+    for (longint cycle = first; cycle <= last; cycle++)
+    if (tb_probe::note_in(floor_ctx, cycle)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // One fence of the floor vm. A note strictly between the last advance and the status cycle
+  // must make the fence advance, and no note there must leave the epoch. A note in the status
+  // cycle of an advance carries the old epoch, so it decides nothing.
+  task floor_fence(inout longint last_status, inout bit last_advanced, output bit blocked,
+                   output tb_item item);
+    longint steps_before = tb_probe::context_steps[floor_ctx];
+    longint blocked_before = tb_probe::blocked_fences;
+    longint status;
+    bit must_advance;
+    bit may_advance;
+    bit stepped;
+
+    item = send(FLOOR_CORE, fence(floor_vs, OP_HFENCE_VVMA, 1, 0, 0), "floor fence");
+    floor_fences++;
+    while (!env.hung && item.accept_cycle < 0) next_cycle();
+    status = item.accept_cycle + 2;
+    while (!env.hung && env.cycle <= status + 1) next_cycle();
+
+    blocked = tb_probe::blocked_fences != blocked_before;
+    stepped = tb_probe::context_steps[floor_ctx] != steps_before;
+    must_advance = note_between(last_advanced ? last_status + 1 : last_status, status - 1);
+    may_advance = must_advance || (last_advanced && note_between(last_status, last_status));
+    if (blocked) begin
+      last_status   = status;
+      last_advanced = 1'b0;
+      return;
+    end
+    if (tb_probe::context_steps[floor_ctx] - steps_before > 1 || (must_advance && !stepped) ||
+        (!may_advance && stepped))
+      tb_log::error($sformatf(
+                    "floor fence in cycle %0d: %0d context epoch steps, a fill note of the current epoch %s",
+                    item.accept_cycle,
+                    tb_probe::context_steps[floor_ctx] - steps_before,
+                    must_advance ? "came before it" : "did not come before it"
+                    ));
+    if (must_advance) advanced++;
+    else if (!may_advance) skipped++;
+    else unchecked++;
+    last_status   = status;
+    last_advanced = stepped;
+  endtask
+
+  task park_stream();
+    int page_index = 0;
+    longint last_status = 0;
+    bit last_advanced = 1'b0;
+
+    while (running && !env.hung && floor_fences < fence_limit) begin
+      longint sweeps_mark = tb_probe::sweeps;
+      longint burst_start;
+      longint steps_start;
+      int burst_fences = 0;
+      bit parked = 1'b0;
+      tb_item item;
+
+      // quiet sweeps bring the floor up to the epoch
+      while (running && !env.hung && tb_probe::sweeps < sweeps_mark + quiet_sweeps) next_cycle();
+      burst_start = env.cycle;
+      steps_start = tb_probe::context_steps[floor_ctx];
+      bursts++;
+
+      while (running && !env.hung && !parked && burst_fences < burst_limit &&
+             floor_fences < fence_limit) begin
+        longint waited = 0;
+
+        floor_fence(last_status, last_advanced, parked, item);
+        burst_fences++;
+
+        // now and then a second fence with no fill since the advance, which must not advance
+        if (!parked && last_advanced && burst_fences % SKIP_EVERY == 0) begin
+          floor_fence(last_status, last_advanced, parked, item);
+          burst_fences++;
+        end
+        if (parked) break;
+
+        for (int c = FIRST_FILL_CORE; c <= LAST_FILL_CORE; c++)
+        if (env.cores[c].queue.size() == 0 && env.cores[c].in_flight() == 0) begin
+          void'(send_at(
+              c,
+              request(
+                  floor_vs, floor_page[page_index] + 64'h8, ACC_LOAD
+              ),
+              "floor lookup",
+              last_status
+          ));
+          page_index = (page_index + 1) % FLOOR_PAGES;
+        end
+
+        while (running && !env.hung && tb_probe::last_note_cycle[floor_ctx] <= last_status &&
+               waited < NOTE_WAIT_LIMIT) begin
+          next_cycle();
+          waited++;
+        end
+      end
+
+      begin
+        longint steps = tb_probe::context_steps[floor_ctx] - steps_start;
+        longint cycles = env.cycle - burst_start;
+        if (steps > 0 && (best_steps == 0 || cycles * best_steps < best_cycles * steps)) begin
+          best_steps  = steps;
+          best_cycles = cycles;
+        end
+        if (steps > steps_max) steps_max = steps;
+        tb_log::info($sformatf(
+                     "burst %0d: %0d floor fences, %0d context epoch steps in %0d cycles, %0d parked",
+                     bursts,
+                     burst_fences,
+                     steps,
+                     cycles,
+                     int'(parked)
+                     ));
+      end
+
+      if (parked) begin
+        longint wait_cycles;
+        parked_now = 1'b1;
+        wait_answered(item);
+        parked_now  = 1'b0;
+        wait_cycles = item.answer_cycle - item.accept_cycle;
+        parked_fences++;
+        if (wait_cycles > park_wait_max) park_wait_max = wait_cycles;
+        if (wait_cycles > env.response_bound())
+          tb_log::error($sformatf(
+                        "parked floor fence of cycle %0d answered after %0d cycles, beyond the response bound %0d",
+                        item.accept_cycle,
+                        wait_cycles,
+                        env.response_bound()
+                        ));
+        last_advanced = 1'b1;
+        last_status   = item.answer_cycle;
+        if (parked_fences >= parks_wanted) break;
+      end
+    end
+  endtask
+
+  virtual task body();
+    longint start_cycle;
+    tb_item item;
+
+    quiet_memory(1);
+    env.axi.latency_max = 2;
+
+    foreach (flood_page[i])
+      void'(send(
+          FIRST_FLOOD_CORE + i % 3, request(flood_vs, flood_page[i], ACC_LOAD), "flood warm"
+      ));
+    foreach (floor_page[i])
+      void'(send(FIRST_FILL_CORE, request(floor_vs, floor_page[i], ACC_LOAD), "floor warm"));
+    drain("warm-up");
+
+    // the floor context is the one whose note follows a fence and a walk of the floor vm
+    item = send(FLOOR_CORE, fence(floor_vs, OP_HFENCE_VVMA, 1, 0, 0), "floor fence");
+    wait_answered(item);
+    item = send(FIRST_FILL_CORE, request(floor_vs, floor_page[0], ACC_LOAD), "floor lookup");
+    wait_answered(item);
+    repeat (20) @(posedge env.vif.clk);
+    floor_ctx = tb_probe::last_note_ctx;
+    if (floor_ctx < 0) begin
+      tb_log::error("no fill note of the floor vm reached the context tables");
+      return;
+    end
+
+    running = 1'b1;
+    start_cycle = env.cycle;
+    fork
+      flood_stream();
+      other_stream();
+    join_none
+    park_stream();
+    running = 1'b0;
+    drain("floor note park");
+
+    tb_log::info($sformatf(
+                 "%0d floor fences in %0d cycles and %0d bursts: %0d advanced after a note, %0d left without one, %0d not decided, %0d parked",
+                 floor_fences,
+                 env.cycle - start_cycle,
+                 bursts,
+                 advanced,
+                 skipped,
+                 unchecked,
+                 parked_fences
+                 ));
+    tb_log::info($sformatf(
+                 "%0d context epoch steps, %0d wraps, %0d sweeps, the longest %0d cycles, scrubber urgent in %0d cycles, restart hold in %0d cycles",
+                 tb_probe::context_steps[floor_ctx],
+                 tb_probe::context_wraps[floor_ctx],
+                 tb_probe::sweeps,
+                 tb_probe::sweep_max,
+                 tb_probe::urgent_cycles,
+                 tb_hold_probe::hold_cycles
+                 ));
+    tb_log::info($sformatf(
+                 "%0d fences of the other vm, %0d handshaken while a floor fence was parked, %0d of them answered before it",
+                 other_fences,
+                 other_during_park,
+                 other_done_during_park
+                 ));
+    tb_log::measure("floor_note_park_parked_fences", $sformatf("%0d", parked_fences));
+    tb_log::measure("floor_note_park_cycles_per_step", $sformatf(
+                    "%0.1f", real'(best_cycles) / real'(best_steps > 0 ? best_steps : 1)));
+    tb_log::measure("floor_note_park_burst_steps_max", $sformatf("%0d", steps_max));
+    tb_log::measure("floor_note_park_wait_max", $sformatf("%0d", park_wait_max));
+    tb_log::measure("floor_note_park_other_take_effect_max", $sformatf("%0d", other_take_effect_max
+                    ));
+
+    if (advanced == 0) tb_log::error("no floor fence followed a fill note of the current epoch");
+    if (skipped == 0) tb_log::error("no floor fence came without a fill note since the advance");
+    if (parked_fences == 0)
+      tb_log::error($sformatf(
+                    "no floor fence was parked in %0d fences and %0d bursts", floor_fences, bursts
+                    ));
+    else if (other_done_during_park == 0)
+      tb_log::error(
+          "no fence of the other vm was handshaken and answered while a floor fence was parked");
+    if (tb_probe::odd_steps != 0)
+      tb_log::error($sformatf("%0d epoch steps other than +1", tb_probe::odd_steps));
+  endtask
+endclass

@@ -350,6 +350,10 @@ package tb_pkg;
         tb_floor_park_test test = new(env);
         return test;
       end
+      "floor_note_park": begin
+        tb_floor_note_park_test test = new(env);
+        return test;
+      end
       "context_evict_stream": begin
         tb_context_evict_stream_test test = new(env);
         return test;
