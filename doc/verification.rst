@@ -432,6 +432,21 @@ changed.
        third VM takes effect later than t+2, or when none of them is
        handshaken and answered while a fence is parked. Memory answers in 1
        or 2 cycles.
+   * - floor_note_park
+     - The VMs, the address fence stream and the third VM's fences of
+       floor_park, with the fences of the second VM timed by a monitor of
+       the L2 fill notes at dkt_ctx. After two sweeps without such a fence,
+       a burst of about 600 follows. Each fence is handshaken as soon as a
+       note of the current context epoch has been seen after the status of
+       the fence before it, and cores 3 and 4 each look up a page of that VM
+       in its status cycle. Every eighth fence is followed at once by a
+       second one. A fence after a note must step the epoch by exactly one at
+       t+2, and a fence with no note since the last advance must leave it. A
+       note in the status cycle of an advancing fence decides nothing. The
+       test stops after 3,000 fences or two parked ones. It fails when no
+       fence was parked, when a parked fence is answered later than the
+       response bound, or when no fence of the third VM is handshaken and
+       answered while a fence is parked.
 
 Array writes
 ------------
@@ -1041,13 +1056,13 @@ response against the model and every array write against the fences.
      - Applies in the root's order on every link, acks in order, every
        fence answered.
    * - A fence that meets an epoch floor
-     - dv/unit/ctx floor_block, epoch_wrap, floor_park
+     - dv/unit/ctx floor_block, epoch_wrap, floor_park, floor_note_park
      - The unit test parks and retries a fence and lets others go on.
-       floor_park requires a parked fence at the top level, other fences
-       taking effect by t+2 while it waits, and its answer once the floor
-       moves. It fails because no fence is parked (see below). epoch_wrap
-       counts parked fences but does not require one, and no tree test
-       meets a floor.
+       floor_park and floor_note_park require a parked fence at the top
+       level, other fences taking effect by t+2 while it waits, and its
+       answer once the floor moves. Both fail because no fence is parked
+       (see below). epoch_wrap counts parked fences but does not require
+       one, and no tree test meets a floor.
    * - A fence and a response held back by a core
      - bcast_covered_response, bcast_stall, fence_stall, fence_stall_random
      - The fence is not answered while the covered response waits, no
@@ -1143,6 +1158,31 @@ each sweep lasted 630 to 1,050 cycles under the probe stream, so the burst
 would need a step every 10 to 16 cycles. Runs that sent the lookups up to 10
 cycles before the fence took effect, or that added lookups of the first VM
 to the probe stream, stepped less often (one step every 32 cycles or more).
+
+floor_note_park removes the wait for the answer and fences on the fill note
+itself, and it fails on seeds 1 to 3 as well (``dv/known_issues.txt``). On
+every seed each full burst of 601 fences made 526 context epoch steps in
+14,890 to 14,980 cycles (28.3 or 28.4 cycles a step). Of the 3,000 fences of a
+run, 2,626 followed a note and advanced, 301 to 321 had no note and left the
+epoch, the rest were not decided, and no status was blocked. Every response
+matched the model, the array checker found no violation, and each of the 1,102
+to 1,112 fences of the third VM took effect by t+2. A lookup handshaken in the
+status cycle t+2 of a fence reaches dkt_ctx with its note at t+23 or later, so
+the next fence cannot advance unless it is handshaken at t+22 or later. The
+floor trails the epoch by one sweep, so the last 127 steps before a park must
+fit in two urgent sweeps, at most 2 x 1,541 = 3,082 cycles. A step every 22
+cycles would need both sweeps to last at least 2,794 cycles, within 10% of
+their bound.
+
+Separate runs of the same stimulus, not part of the testbench, measured what
+limits it. Without the second fences it stepped once in 25.6 cycles, and with
+``+sweep_log`` the shortest sweeps of a burst took 936 to 1,476 cycles. Runs
+with the fence handshaken a fixed 19 to 22 cycles after the lookups, with
+lookups streamed every 1 to 10 cycles, or with a second fence handshaken right
+after a note that arrived in the status cycle of an advance, stepped less
+often (27 to 44 cycles a step). Early fences found no note, lookups reached by
+two fences raised the restart hold, and a note in the status cycle of an
+advancing fence left the used bit clear, so the second fence did not advance.
 
 meet_context_evict shows that context fences keep their bound while the
 tables overflow, but an eviction in the cycle after a fence handshake cannot

@@ -284,7 +284,7 @@ fails on any error that its pattern does not match.
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. A core that holds back the response of such a translation keeps the hold raised until it accepts it. In `bcast_stall`, a leaf whose cores held their responses for 11,240 cycles while broadcasting raised the hold within the stall, and the local fences of the other three instances waited at their ports until the stall ended (up to 11,123 cycles on seed 1). |
 | Walker unit test `backpressure` seed 8 | A fence that poisons a walker while its commit runs stops the commit after the fills already made, and the result, loaded later because the done port is held back, carries `no_fill`. The check of `dv/unit/walk` expects no fill at all from a walk answered with `no_fill`, which is stricter than the walker's rule that nothing is filled after the poison. The same check fails on seeds 31, 33, 35, 37 and 38 of the RTL before this change of the walker, and seed 8 fails since the test no longer draws identity contexts. The fills made before the poison are removed by the fence's own kill or probe, as every entry filled before a fence is, and the unit test does not check that. |
-| Fence parked on an epoch floor at the top level | `floor_park` (seeds 1 to 3) steps one context's epoch about 3,930 times in 4,000 fences, one step every 28 cycles with walks that read no memory, while address fences keep one L2 bank probing in 92% of cycles. It fails because no fence is parked. Each step needs a fill from a walk that starts after the fence, and the urgent scrubber moves the floor within 1,541 cycles, so a park needs a step every 12 cycles or less (24 after an idle sweep). A park is shown only by the dkt_ctx unit test `floor_block`. The model binds a parked fence from its retry where the retry can be told apart, otherwise from its answer, and no top-level test changes a table under a parked fence. |
+| Fence parked on an epoch floor at the top level | `floor_park` (seeds 1 to 3) steps one context's epoch about 3,930 times in 4,000 fences, one step every 28 cycles with walks that read no memory, while address fences keep one L2 bank probing in 92% of cycles. It fails because no fence is parked. Each step needs a fill from a walk that starts after the fence, and the urgent scrubber moves the floor within 1,541 cycles, so a park needs a step every 12 cycles or less (24 after an idle sweep). `floor_note_park` (seeds 1 to 3) fences on each fill note of the current epoch instead, steps once in about 28 cycles (26 without its checks of the skipped advance) and fails the same way, because two urgent sweeps of 936 to 1,476 cycles each leave too little time for the last 127 steps. A park is shown only by the dkt_ctx unit test `floor_block`. The model binds a parked fence from its retry where the retry can be told apart, otherwise from its answer, and no top-level test changes a table under a parked fence. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
 
 ## Release
