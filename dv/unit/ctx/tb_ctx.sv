@@ -1059,10 +1059,12 @@ module tb_ctx;
       end
     end
 
-    if (fence_status_valid && fence_blocked) begin
-      m_blocked_seen = 1'b1;
-    end else if (sweep_done) begin
+    // A block reported in the cycle of sweep_done was decided on the old floor, and the floor
+    // loaded at this edge frees its retry, so the half-window term alone decides urgent.
+    if (sweep_done) begin
       m_blocked_seen = 1'b0;
+    end else if (fence_status_valid && fence_blocked) begin
+      m_blocked_seen = 1'b1;
     end
   endtask
 
