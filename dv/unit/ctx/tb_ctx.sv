@@ -1800,8 +1800,10 @@ module tb_ctx;
     rate_g_note = 40;
     rate_split = 5;
     hot_key = pool_key(5, 1);
-    resolve_one(7, hot_key, hot);
     for (int round = 0; round < 6; round++) begin
+      // the random traffic between rounds rebinds slice 7, so the hot context is bound again
+      wait_resolves(RESOLVE_BOUND);
+      resolve_one(7, hot_key, hot);
       ready_mode = READY_LOW;
       for (int step_index = 0; step_index < 2500; step_index++) begin
         for (int s = 0; s < NUM_CORES - 1; s++) begin
