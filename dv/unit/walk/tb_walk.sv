@@ -2303,6 +2303,17 @@ module tb_walk;
           if (earlier[i] >= last_seen[w]) note_hit(w, earlier[i], 0);
         end
       end
+
+      // The walker is matched at its root level from the restart, which the ports do not show,
+      // so a probe since the last request of the old attempt may poison the new one.
+      for (int i = first_fence[w]; i < fence_cursor[w]; i++) begin
+        fence_t f;
+        f = fences[i];
+        if (f.cycle < last_seen[w] || f.kind != FENCE_PROBE) continue;
+        if (!probe_hits(f, vmid, walks[w].ctx)) continue;
+        if (region_hit(w, walk_region(w, 0, 0, ctx_vs_levels[walks[w].ctx] - 1), f.vpn))
+          note_hit(w, f.cycle, 0);
+      end
       start_window[w] = 1;
       error_seen[w]   = 0;
     end
