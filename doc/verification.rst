@@ -121,7 +121,8 @@ changed.
    * - random
      - 200,000 requests (20,000 on a second seed) with 5% malformed PTEs and
        1% AXI error responses, in the mix given below. The test prints the
-       measured outcome mix.
+       measured outcome mix. Seed 23 runs 20,000 requests with 5% of the
+       page-table addresses answering with an error.
    * - l1_hit_rate
      - Lookups per cycle at L1 hit on eight cores, also with V alternating on
        every request of all eight cores.
@@ -197,7 +198,8 @@ changed.
        every form and broadcast bit on every core, and a leaf change (VS,
        host or G) every 40 requests, each followed by a fence that covers it
        before the next change. 20,000 requests on two seeds and 100,000 on a
-       third.
+       third. Seed 32 runs 5,000 requests with a fence in 25% of them and a
+       leaf change every 8 requests.
    * - fence_stall
      - Sixteen local fence forms (every hfence.gvma and hfence.vvma operand
        form, sfence.vma with V set and clear, and two broadcast forms), each
@@ -873,6 +875,7 @@ answer on. The model decides which table changes a fence covers.
      - Translations on six cores and fences on two cores of every instance at
        once, two thirds of them broadcast and most of those with a remap. At
        least three origins must have broadcasts in flight at the same time.
+       Seed 32 sends 500 fences in 4,000 requests.
    * - bcast_backpressure
      - Bursts of broadcasts from every instance with slow credit return on
        one link below the middle node, on the up link of the middle node, and
