@@ -9,6 +9,9 @@ dv/tb/tb_arrays.c
 -CFLAGS -DDKT_MODEL_NO_MAIN
 dv/tb/tb_dut_if.sv
 dv/tb/tb_pkg.sv
+dv/tb/tb_rules.vlt
+dv/tb/tb_rules_monitor.sv
+dv/tb/tb_rules_taps.sv
 dv/tb/tb_top.sv
 dv/tb/tb_l2_req_monitor.sv
 dv/tb/tb_l2_probe_monitor.sv

@@ -17,4 +17,6 @@ dv/tb/tb_dut_if.sv
 dv/tb/tb_pkg.sv
 dv/tree/tb_link_if.sv
 dv/tree/tb_tree_pkg.sv
+dv/tb/tb_rules.vlt
+dv/tb/tb_rules_monitor.sv
 dv/tree/tb_tree.sv

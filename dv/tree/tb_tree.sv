@@ -133,6 +133,8 @@ module tb_tree;
     else $error("instance %0d shootdown link outputs unknown", i);
   end
 
+  tb_rules_tree u_tb_rules (.*);
+
   // parent down port to child up port, through the link interface
   for (genvar l = 0; l < NUM_LINKS; l++) begin : g_link
     localparam int Parent = LINK_PARENT[l];
