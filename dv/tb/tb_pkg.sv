@@ -179,6 +179,7 @@ package tb_pkg;
   `include "tb_floor_tests.svh"
   `include "tb_evict_stream_tests.svh"
   `include "tb_fence_stall_tests.svh"
+  `include "tb_rules_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -362,7 +363,7 @@ package tb_pkg;
         tb_fence_stall_random_test test = new(env);
         return test;
       end
-      default: return null;
+      default: return create_rules_test(name, env);
     endcase
   endfunction
 
