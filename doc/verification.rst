@@ -1214,6 +1214,107 @@ the interface's rule that a core keeps accepting translation responses
 while one of its own fences is outstanding. The fence was answered 4 or 5
 cycles after the core accepted the response.
 
+Interface rule monitors
+-----------------------
+
+The monitors of ``dv/tb/tb_rules_monitor.sv`` check timing rules of the
+interface specification in every run of both top-level testbenches.
+tb_top instantiates ``tb_rules_single`` and tb_tree instantiates
+``tb_rules_tree``, which places one port monitor on each instance and one
+credit monitor on each link port of each instance. In ``dv/tb`` three taps
+bound into the block (``dv/tb/tb_rules_taps.sv``) also read the restart hold
+(``restart_hold_o`` of dkt_sdn_relookup), parked fences (``fence_status_valid_o``
+with ``fence_blocked_o`` of dkt_ctx) and the L2 probes (``va_probe_i`` and
+``probe_done_o`` of dkt_l2). The tree builds the block without the taps, so
+there the hold is read from the hold flits on the links and the admission
+check is off.
+
+The bounds take M from the run itself. It is the longest time from the first
+offer of a read on AR to its beat becoming valid, and a read still waiting
+counts with its age. Memory has answered within that M, so the response
+bound with that M must hold. Cycles in which a core holds a response back
+are not counted, in the tree for the hold those of any instance. A walk time
+is 24 x (M + 8) cycles and the response bound is four walk times plus 256.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Rule
+     - Reported as an error
+   * - Translation ready
+     - A translation offered with ready low, apart from the first cycle
+       after reset, while either of the two translations last handshaken on
+       that core already has a response, or while the older of them was
+       handshaken more than the response bound plus one cycle earlier.
+   * - Fence admission (``dv/tb``)
+     - More than 13 cycles in a row in which a core offers a fence and no
+       core fence is granted, while the hold is low, no fence was parked in
+       the last 2 x 1,542 + 27 cycles, fewer than 16 broadcast fences are open
+       and no core holds a response back. A cycle that breaks one of these
+       conditions ends the run. The 13 cycles are the G-TLB probe of the
+       oldest applied fence (two cycles to the probe, four reads every other
+       cycle, two to finish) and one eviction cycle.
+   * - L2 probe room (``dv/tb``)
+     - A probe done later than 4 cycles after the probe reached dkt_l2, or,
+       when that is later, 2 cycles after the done before it.
+   * - Restart hold
+     - A high interval, without the held-back cycles, longer than the
+       response bound plus one walk time for each fence that can cover the
+       translation that raised it. Counted are 2 x RESTART_LIMIT restarts
+       before the rise, every core fence handshaken from 32 cycles before
+       the rise until the fall, and the broadcast fences open at the rise.
+       A level read on a link gets 16 cycles more for the hops.
+   * - Link credits (``dv/tree``)
+     - A flit of a class sent without a credit counted from a pulse two or
+       more cycles earlier (SDN_CREDITS per class after reset), a
+       response-class credit that is not sent exactly in the cycle after a
+       response-class flit arrives, and a request-class credit sent with no
+       request-class flit that arrived in an earlier cycle and is not yet
+       paid back.
+   * - AXI ids
+     - A read offered with an id whose previous beat has not been accepted,
+       unless it is accepted in that cycle.
+
+Each port monitor prints its longest translation ready wait, longest fence
+refusal, M and longest restart hold at the end of the run.
+
+Two directed tests drive the meetings that normal traffic does not show.
+meet_fence_read starts a cold nested walk and sends an hfence.gvma x0 of its
+VMID while the walk's read is stalled on AR (the AXI slave holds
+``axi_ar_ready_i`` low), while the beat of its first, second or third read is
+outstanding, and in the cycles in which that beat arrives and the next read
+is formed. The first read offered after the cycle in which the fence took
+effect (t+2) must be the walk's first read again, under the same id. The
+stability of the stalled read and the R ready rule are checked by the
+existing assertions. meet_fill_set fills 256 random 4K pages and 32 1G pages
+of host Sv39 spaces from one core and looks them up from another. Any memory
+read in the second pass means that a fill took a live entry while an invalid
+one was free. A second round does the same after context fences have killed
+every entry of the first, so the fills must take dead entries.
+
+Results
+~~~~~~~
+
+RESULTS_PLACEHOLDER
+
+Not checked
+~~~~~~~~~~~
+
+The G-TLB probe room is not tapped, so only the admission run bounds it.
+The wait for four parked fences (2 x 1,542 cycles and retries 27 cycles
+apart) is not measured, because no fence parks at the top level
+(floor_park), and the admission check skips the cycles after a park. The
+eviction wait of one cycle is not told apart from the other reasons at the
+ports and is part of the 13-cycle run. That a response flit goes ahead of a
+request flit cannot be seen at the ports, because they do not show when a
+flit became ready. A fill that reaches an array in the cycle in which a
+covering fence takes effect is not checked by these monitors, and the array
+check counts a fence as effective for writes after t+2 only (see Array
+writes). meet_fill_set does not show the replacement of a live entry of the
+same key, because the merge of duplicate misses leaves no way to make two
+walks fill one key from the ports.
+
 Unit testbenches
 ----------------
 

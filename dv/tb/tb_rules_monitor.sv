@@ -475,6 +475,12 @@ module tb_rules_tree
   int     all_broadcasts;
   longint worst_memory;
 
+  // no park tap in the tree, where the admission check is off
+  initial begin
+    tb_rules_pkg::last_park = -1;
+    tb_rules_pkg::cycle = 0;
+  end
+
   always_comb begin
     any_stall = 1'b0;
     all_fences = 0;

@@ -34,16 +34,20 @@ module tb_rules_probe_tap (
   input logic probe_done
 );
   longint cycle;
+  longint entry[$];
   longint deadline[$];
   longint latest;
+  longint last_done;
 
   initial begin
     cycle = 0;
     latest = 0;
+    last_done = 0;
   end
 
   function automatic void step();
     if (!rst_n) begin
+      entry.delete();
       deadline.delete();
       return;
     end
@@ -53,16 +57,23 @@ module tb_rules_probe_tap (
         if (cycle - deadline[0] > latest) latest = cycle - deadline[0];
         if (cycle > deadline[0])
           tb_pkg::tb_log::error($sformatf(
-                                "l2 probe done in cycle %0d, %0d cycles after its deadline (%0d probes queued)",
+                                "l2 probe done in cycle %0d, %0d cycles after its deadline, %0d cycles after it reached the L2 and %0d after the done before it (%0d probes queued)",
                                 cycle,
                                 cycle - deadline[0],
+                                cycle - entry[0],
+                                cycle - last_done,
                                 deadline.size()
                                 ));
+        void'(entry.pop_front());
         void'(deadline.pop_front());
+        last_done = cycle;
         if (deadline.size() > 0 && deadline[0] < cycle + 2) deadline[0] = cycle + 2;
       end
     end
-    if (probe_valid) deadline.push_back(cycle + 4);
+    if (probe_valid) begin
+      entry.push_back(cycle);
+      deadline.push_back(cycle + 4);
+    end
   endfunction
 
   always @(posedge clk) begin

@@ -90,15 +90,21 @@ class tb_meet_fence_read_test extends tb_fence_base;
                  offer_id[later],
                  offer_addr[later]
                  ));
-    if (offer_id[later] != first_id || offer_addr[later] != root)
+    if (offer_id[later] != first_id || offer_addr[later] != root) begin
+      int again = -1;
+      for (int i = later + 1; i < offer_cycle.size() && again < 0; i++)
+      if (offer_id[i] == first_id && offer_addr[i] == root) again = i;
       tb_log::error($sformatf(
-                    "%s: first read offered after the fence took effect is id %0d addr %h, the walk's root read is id %0d addr %h",
+                    "%s: first read offered after the fence took effect (cycle %0d) is id %0d addr %h, the walk's root read is id %0d addr %h, offered again in cycle %0d",
                     name,
+                    offer_cycle[later],
                     offer_id[later],
                     offer_addr[later],
                     first_id,
-                    root
+                    root,
+                    again < 0 ? -1 : offer_cycle[again]
                     ));
+    end
   endfunction
 
   task pass(int p);
