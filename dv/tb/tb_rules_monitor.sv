@@ -418,13 +418,14 @@ module tb_rules_link_monitor
       counted_q = tx_credit;
 
       // a response-class credit in the cycle after the flit arrives, and only then
-      if (rx_credit[SDN_CLASS_RESPONSE] != response_arrived_q)
+      if (response_arrived_q && !rx_credit[SDN_CLASS_RESPONSE])
         tb_pkg::tb_log::error($sformatf(
-                      "%s: response-class credit %s",
-                      name,
-                      response_arrived_q ? "not returned in the cycle after the flit arrived" :
-                          "returned with no response-class flit in the cycle before"
-                      ));
+                              "%s: response-class credit not returned in the cycle after the flit arrived",
+                              name));
+      if (!response_arrived_q && rx_credit[SDN_CLASS_RESPONSE])
+        tb_pkg::tb_log::error($sformatf(
+                              "%s: response-class credit returned with no response-class flit in the cycle before",
+                              name));
       response_arrived_q = rx_valid && !is_request_class(rx_flit.msg);
 
       // a request-class credit after the flit has been in the buffer for a cycle at least
