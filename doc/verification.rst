@@ -1291,12 +1291,112 @@ existing assertions. meet_fill_set fills 256 random 4K pages and 32 1G pages
 of host Sv39 spaces from one core and looks them up from another. Any memory
 read in the second pass means that a fill took a live entry while an invalid
 one was free. A second round does the same after context fences have killed
-every entry of the first, so the fills must take dead entries.
+every entry of the first, so the fills must take dead or swept entries.
 
 Results
 ~~~~~~~
 
-RESULTS_PLACEHOLDER
+The runs below were made with ``make test UNIT=dv/tb TEST=<name>`` and
+``make test UNIT=dv/tree TEST=<name>`` on every seed of the tests file, with
+JOBS=2. Later changes touched only messages, the tree's fixed admission
+inputs and the probe report, and fence_stream, bank_storm and
+meet_fence_read were run again after them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Runs
+     - Result
+     - Figures (longest translation ready wait, M, longest fence refusal,
+       longest restart hold, in cycles)
+   * - smoke 1, reset 1 and 2, random 1, 2, 5 and 108, meet_error_restart 1,
+       fence_fill_race 1 to 8
+     - pass
+     - ready wait at most 611 (reset 1, M 47), no hold
+   * - fence_random 1 to 3, fence_stall_random 1 and 2, epoch_wrap 1 and 2
+     - pass
+     - ready wait 1,083 to 1,845 (M 13 to 222), refusal at most 5, hold at
+       most 1,685
+   * - context_evict_stream 1 to 4
+     - pass
+     - ready wait 15, refusal 7, 7, 1 and 1
+   * - bank_storm 1 and 2
+     - pass
+     - ready wait 2,859 and 4,235 (M 202 and 233), hold 2,514 and 3,755
+   * - bank_storm 3 and 4, fence_stream 1
+     - fail (known issue)
+     - 16, 1 and 4 L2 probes done 5 cycles after they reached dkt_l2
+   * - meet_fill_set 1
+     - pass
+     - 256 4K and 32 1G pages in each of two rounds, no memory read when the
+       second core looked them up
+   * - meet_fence_read 1
+     - fail (known issue)
+     - 19 of 22 passes as specified. With the fence handshaken 21 cycles
+       after the offer of the walk's first, second or third read, the next
+       read of the walk is offered in t+3 and the root read 38 cycles later.
+   * - tree_smoke 1 and 2, bcast_random 1, 2, 3 and 7, restart_limit 1,
+       bcast_backpressure 1 to 3, bcast_stall 1 and 2, tree_reset 1 and 2,
+       bcast_flood 1, bcast_apply_room 1 and 2, bcast_walkers_busy 1
+     - pass
+     - ready wait at most 2,065 (bcast_stall 1, M 24), hold on a link at
+       most 1,862
+
+The probe row and the read row are listed in ``dv/known_issues.txt``. In
+bank_storm and fence_stream some L2 probes end 5 cycles after the cycle in
+which ``va_probe_i`` reaches dkt_l2 (t+2 of the fence), 3 cycles after the
+probe before them. The interface says within 4 cycles without naming the
+first cycle, and counted from t+3, when the SRAM probes start, the runs meet
+it. In meet_fence_read a read that the walker forms in t+2 of a covering
+fence is still offered in t+3. Its beat is accepted and discarded, the walk
+reads again from its root under the same id, and its answer matches the
+model, but the interface says that a read not yet offered when the fence
+takes effect is not offered.
+
+Each check was shown to fail on a deliberate violation in a throw-away build,
+run outside ``make test`` on the seeds below. None of these edits is part of
+the repository. Verilator did not pass a force of a core port or of
+``probe_done_o`` through to every reader, so the first three rows changed what
+the monitor sees instead, and the ready bound row lowered the bound itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Violation
+     - Error reported
+   * - The port monitor's view of every core's ready held low for 40 of
+       every 2,000 cycles (context_evict_stream 1, fence_stream 1)
+     - ready low for a translation while the slice holds fewer than two
+       translations without a response, and core fences refused for 14
+       cycles
+   * - The translation ready bound lowered to 20 cycles (fence_random 1)
+     - ready still low past the bound, on real waits of 21 cycles
+   * - Every probe done seen two cycles late by the probe tap (fence_stream 1)
+     - L2 probe done 2 cycles after its deadline
+   * - ``restart_hold_o`` of dkt_sdn_relookup forced high for 20,000 cycles
+       (fence_random 1)
+     - restart hold high for 7,601 cycles against a bound of 7,600 (M 26,
+       5 fences counted)
+   * - ``axi_ar_valid_o`` forced high for 3 cycles after a read of id 1
+       (random 5, 20,000 requests)
+     - read of id 1 offered while the beat of its previous read is not
+       accepted
+   * - Instance 3 sends four acks with its credits withheld, gets one
+       credit pulse and sends an ack in the next cycle (bcast_random 1)
+     - response-class flit sent without a credit counted two cycles before
+   * - Credits of instance 1 to its parent forced low for 400 cycles from
+       cycle 5,000 (bcast_random 1)
+     - response-class credit not returned in the cycle after the flit arrived
+   * - A request-class credit pulse forced from instance 1 to its parent
+       (bcast_random 1)
+     - request-class credit returned with no request-class flit received
+   * - meet_fence_read with the fence on another VM
+     - first read after the fence is not the walk's root read, in all 22
+       passes
+   * - meet_fill_set with 40 1G pages for the 32-entry 1G array
+     - 12 memory reads for 40 pages, in both rounds
 
 Not checked
 ~~~~~~~~~~~
