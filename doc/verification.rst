@@ -1373,6 +1373,207 @@ the interface's rule that a core keeps accepting translation responses
 while one of its own fences is outstanding. The fence was answered 4 or 5
 cycles after the core accepted the response.
 
+Interface rule monitors
+-----------------------
+
+The monitors of ``dv/tb/tb_rules_monitor.sv`` check timing rules of the
+interface specification in every run of both top-level testbenches.
+tb_top instantiates ``tb_rules_single`` and tb_tree instantiates
+``tb_rules_tree``, which places one port monitor on each instance and one
+credit monitor on each link port of each instance. In ``dv/tb`` three taps
+bound into the block (``dv/tb/tb_rules_taps.sv``) also read the restart hold
+(``restart_hold_o`` of dkt_sdn_relookup), parked fences (``fence_status_valid_o``
+with ``fence_blocked_o`` of dkt_ctx) and the L2 probes (``va_probe_i`` and
+``probe_done_o`` of dkt_l2). The tree builds the block without the taps, so
+there the hold is read from the hold flits on the links and the admission
+check is off.
+
+The bounds take M from the run itself. It is the longest time from the first
+offer of a read on AR to its beat becoming valid, and a read still waiting
+counts with its age. Memory has answered within that M, so the response
+bound with that M must hold. Cycles in which a core holds a response back
+are not counted, in the tree for the hold those of any instance. A walk time
+is 24 x (M + 8) cycles and the response bound is four walk times plus 256.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Rule
+     - Reported as an error
+   * - Translation ready
+     - A translation offered with ready low, apart from the first cycle
+       after reset, while either of the two translations last handshaken on
+       that core already has a response, or while the older of them was
+       handshaken more than the response bound plus one cycle earlier.
+   * - Fence admission (``dv/tb``)
+     - More than 13 cycles in a row in which a core offers a fence and no
+       core fence is granted, while the hold is low, no fence was parked in
+       the last 2 x 1,542 + 27 cycles, fewer than 16 broadcast fences are open
+       and no core holds a response back. A cycle that breaks one of these
+       conditions ends the run. The 13 cycles are the G-TLB probe of the
+       oldest applied fence (two cycles to the probe, four reads every other
+       cycle, two to finish) and one eviction cycle.
+   * - L2 probe room (``dv/tb``)
+     - A probe done later than 4 cycles after the probe reached dkt_l2, or,
+       when that is later, 2 cycles after the done before it.
+   * - Restart hold
+     - A high interval, without the held-back cycles, longer than the
+       response bound plus one walk time for each fence that can cover the
+       translation that raised it. Counted are 2 x RESTART_LIMIT restarts
+       before the rise, every core fence handshaken from 32 cycles before
+       the rise until the fall, and the broadcast fences open at the rise.
+       A level read on a link gets 16 cycles more for the hops.
+   * - Link credits (``dv/tree``)
+     - A flit of a class sent without a credit counted from a pulse two or
+       more cycles earlier (SDN_CREDITS per class after reset), a
+       response-class credit that is not sent exactly in the cycle after a
+       response-class flit arrives, and a request-class credit sent with no
+       request-class flit that arrived in an earlier cycle and is not yet
+       paid back.
+   * - AXI ids
+     - A read offered with an id whose previous beat has not been accepted,
+       unless it is accepted in that cycle.
+
+Each port monitor prints its longest translation ready wait, longest fence
+refusal, M and longest restart hold at the end of the run.
+
+Two directed tests drive the meetings that normal traffic does not show.
+meet_fence_read starts a cold nested walk and sends an hfence.gvma x0 of its
+VMID while the walk's read is stalled on AR (the AXI slave holds
+``axi_ar_ready_i`` low), while the beat of its first, second or third read is
+outstanding, and in the cycles in which that beat arrives and the next read
+is formed. The first read offered after the cycle in which the fence took
+effect (t+2) must be the walk's first read again, under the same id. The
+stability of the stalled read and the R ready rule are checked by the
+existing assertions. meet_fill_set fills 256 random 4K pages and 32 1G pages
+of host Sv39 spaces from one core and looks them up from another. Any memory
+read in the second pass means that a fill took a live entry while an invalid
+one was free. A second round does the same after context fences have killed
+every entry of the first, so the fills must take dead or swept entries.
+
+Results
+~~~~~~~
+
+The runs below were made with ``make test UNIT=dv/tb TEST=<name>`` and
+``make test UNIT=dv/tree TEST=<name>`` on every seed of the tests file, with
+JOBS=2. Later changes touched only messages, the tree's fixed admission
+inputs and the probe report, and fence_stream, bank_storm and
+meet_fence_read were run again after them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Runs
+     - Result
+     - Figures (longest translation ready wait, M, longest fence refusal,
+       longest restart hold, in cycles)
+   * - smoke 1, reset 1 and 2, random 1, 2, 5 and 108, meet_error_restart 1,
+       fence_fill_race 1 to 8
+     - pass
+     - ready wait at most 611 (reset 1, M 47), no hold
+   * - fence_random 1 to 3, fence_stall_random 1 and 2, epoch_wrap 1 and 2
+     - pass
+     - ready wait 1,083 to 1,845 (M 13 to 222), refusal at most 5, hold at
+       most 1,685
+   * - context_evict_stream 1 to 4
+     - pass
+     - ready wait 15, refusal 7, 7, 1 and 1
+   * - bank_storm 1 and 2
+     - pass
+     - ready wait 2,859 and 4,235 (M 202 and 233), hold 2,514 and 3,755
+   * - bank_storm 3 and 4, fence_stream 1
+     - fail (known issue)
+     - 16, 1 and 4 L2 probes done 5 cycles after they reached dkt_l2
+   * - meet_fill_set 1
+     - pass
+     - 256 4K and 32 1G pages in each of two rounds, no memory read when the
+       second core looked them up
+   * - meet_fence_read 1
+     - fail (known issue)
+     - 19 of 22 passes as specified. With the fence handshaken 21 cycles
+       after the offer of the walk's first, second or third read, the next
+       read of the walk is offered in t+3 and the root read 38 cycles later.
+   * - tree_smoke 1 and 2, bcast_random 1, 2, 3 and 7, restart_limit 1,
+       bcast_backpressure 1 to 3, bcast_stall 1 and 2, tree_reset 1 and 2,
+       bcast_flood 1, bcast_apply_room 1 and 2, bcast_walkers_busy 1
+     - pass
+     - ready wait at most 2,065 (bcast_stall 1, M 24), hold on a link at
+       most 1,862
+
+The probe row and the read row are listed in ``dv/known_issues.txt``. In
+bank_storm and fence_stream some L2 probes end 5 cycles after the cycle in
+which ``va_probe_i`` reaches dkt_l2 (t+2 of the fence), 3 cycles after the
+probe before them. The interface says within 4 cycles without naming the
+first cycle, and counted from t+3, when the SRAM probes start, the runs meet
+it. In meet_fence_read a read that the walker forms in t+2 of a covering
+fence is still offered in t+3. Its beat is accepted and discarded, the walk
+reads again from its root under the same id, and its answer matches the
+model, but the interface says that a read not yet offered when the fence
+takes effect is not offered.
+
+Each check was shown to fail on a deliberate violation in a throw-away build,
+run outside ``make test`` on the seeds below. None of these edits is part of
+the repository. Verilator did not pass a force of a core port or of
+``probe_done_o`` through to every reader, so the first three rows changed what
+the monitor sees instead, and the ready bound row lowered the bound itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Violation
+     - Error reported
+   * - The port monitor's view of every core's ready held low for 40 of
+       every 2,000 cycles (context_evict_stream 1, fence_stream 1)
+     - ready low for a translation while the slice holds fewer than two
+       translations without a response, and core fences refused for 14
+       cycles
+   * - The translation ready bound lowered to 20 cycles (fence_random 1)
+     - ready still low past the bound, on real waits of 21 cycles
+   * - Every probe done seen two cycles late by the probe tap (fence_stream 1)
+     - L2 probe done 2 cycles after its deadline
+   * - ``restart_hold_o`` of dkt_sdn_relookup forced high for 20,000 cycles
+       (fence_random 1)
+     - restart hold high for 7,601 cycles against a bound of 7,600 (M 26,
+       5 fences counted)
+   * - ``axi_ar_valid_o`` forced high for 3 cycles after a read of id 1
+       (random 5, 20,000 requests)
+     - read of id 1 offered while the beat of its previous read is not
+       accepted
+   * - Instance 3 sends four acks with its credits withheld, gets one
+       credit pulse and sends an ack in the next cycle (bcast_random 1)
+     - response-class flit sent without a credit counted two cycles before
+   * - Credits of instance 1 to its parent forced low for 400 cycles from
+       cycle 5,000 (bcast_random 1)
+     - response-class credit not returned in the cycle after the flit arrived
+   * - A request-class credit pulse forced from instance 1 to its parent
+       (bcast_random 1)
+     - request-class credit returned with no request-class flit received
+   * - meet_fence_read with the fence on another VM
+     - first read after the fence is not the walk's root read, in all 22
+       passes
+   * - meet_fill_set with 40 1G pages for the 32-entry 1G array
+     - 12 memory reads for 40 pages, in both rounds
+
+Not checked
+~~~~~~~~~~~
+
+The G-TLB probe room is not tapped, so only the admission run bounds it.
+The wait for four parked fences (2 x 1,542 cycles and retries 27 cycles
+apart) is not measured, because no fence parks at the top level
+(floor_park), and the admission check skips the cycles after a park. The
+eviction wait of one cycle is not told apart from the other reasons at the
+ports and is part of the 13-cycle run. That a response flit goes ahead of a
+request flit cannot be seen at the ports, because they do not show when a
+flit became ready. A fill that reaches an array in the cycle in which a
+covering fence takes effect is not checked by these monitors, and the array
+check counts a fence as effective for writes after t+2 only (see Array
+writes). meet_fill_set does not show the replacement of a live entry of the
+same key, because the merge of duplicate misses leaves no way to make two
+walks fill one key from the ports.
+
 Unit testbenches
 ----------------
 
