@@ -46,7 +46,8 @@ export PLACE_DENSITY = 0.55
 
 # Hold is repaired on estimated wires, and routed wires at the fast corner come out a few ps short
 # of that (0.3 ps in dkt_sdn_relookup, 5.2 ps in dkt_walk, 0.2 ps in dkt_l2_collect, 3.4 ps in
-# dkt_sdn, 5.3 ps in dkt_ctx), so the repair aims above zero. A wide margin on every unit makes the
-# resizer run out of hold buffers on small units whose inputs reach flops directly, so only the
-# large units that missed get 10 ps.
-export HOLD_SLACK_MARGIN = $(if $(filter dkt_walk dkt_l2_collect dkt_sdn dkt_ctx,$(DKT_UNIT)),10,2)
+# dkt_sdn, 5.3 ps in dkt_ctx), so the repair aims above zero. A wide margin makes the resizer run
+# out of hold buffers in clock tree synthesis on units whose inputs reach flops directly (at 20 ps
+# in dkt_sdn_relookup, 10 ps in dkt_l2_probe and dkt_sdn), so only the large units that missed get
+# more than 2 ps.
+export HOLD_SLACK_MARGIN = $(if $(filter dkt_walk dkt_l2_collect dkt_ctx,$(DKT_UNIT)),10,$(if $(filter dkt_sdn,$(DKT_UNIT)),5,2))
