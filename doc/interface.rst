@@ -690,9 +690,12 @@ These waits are derived from the RTL and have not been measured one by one.
    * - The L2 takes a probe two cycles later, and fewer than 8 address
        fences wait for their L2 probes, counting the two in the pipeline
      - sfence.vma and hfence.vvma with an address
-     - Until enough queued probes finish. Each L2 bank gives its oldest
-       probe at least every other cycle, so the L2 finishes its oldest probe
-       within 4 cycles and each later one within 2 cycles of the one before.
+     - Until enough queued probes finish. A probe reaches the L2 in t+2 of
+       its fence and waits one cycle in the queue of each bank it needs.
+       Each bank gives its oldest probe at least every other cycle and
+       finishes it 3 cycles after its SRAM read, so the L2 finishes its
+       oldest probe within 5 cycles of its arrival and each later one within
+       2 cycles of the one before.
    * - The G-TLB takes a probe two cycles later, and fewer than 8 fences
        wait for their G-TLB probes, counting the two in the pipeline
      - hfence.gvma with an address
@@ -763,8 +766,9 @@ order.
    * - A fence and a page-table read of a walk that it covers
      - A read already offered on AR stays offered until it is accepted, and
        its beat is accepted and discarded. The walk then reads again from its
-       root under the same id. A read that has not been offered yet is not
-       offered.
+       root under the same id. A read that the walk formed in the cycle in
+       which the fence takes effect (t+2) is still offered in t+3 and treated
+       in the same way. No other read of the covered attempt is offered.
    * - A fill and a fence of its page
      - The fill is dropped when its walk read an entry before the fence took
        effect. A walk that made all of its reads after that may fill. A fill

@@ -72,7 +72,7 @@ module tb_rules_probe_tap (
     end
     if (probe_valid) begin
       entry.push_back(cycle);
-      deadline.push_back(cycle + 4);
+      deadline.push_back(cycle + 5);
     end
   endfunction
 

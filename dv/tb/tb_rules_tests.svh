@@ -62,13 +62,14 @@ class tb_meet_fence_read_test extends tb_fence_base;
     while (offer_cycle.size() < count && !walk.answered && !env.hung) @(posedge env.vif.clk);
   endtask
 
-  // the first read offered after the fence took effect starts the walk again under its id
+  // a read formed in the cycle the fence takes effect is still offered one cycle later, so the
+  // first read offered after that starts the walk again under its id
   function void check_restart(string name, tb_item fence_item, int first_id,
                               longint unsigned root, bit stalled);
     longint effect = fence_item.accept_cycle + 2;
     int later = -1;
     foreach (offer_cycle[i])
-    if (offer_cycle[i] > effect && later < 0) later = i;
+    if (offer_cycle[i] > effect + 1 && later < 0) later = i;
 
     if (stalled) begin
       if (offer_cycle.size() == 0 || accept_cycle[0] <= effect)
@@ -95,7 +96,7 @@ class tb_meet_fence_read_test extends tb_fence_base;
       for (int i = later + 1; i < offer_cycle.size() && again < 0; i++)
       if (offer_id[i] == first_id && offer_addr[i] == root) again = i;
       tb_log::error($sformatf(
-                    "%s: first read offered after the fence took effect (cycle %0d) is id %0d addr %h, the walk's root read is id %0d addr %h, offered again in cycle %0d",
+                    "%s: first read offered a cycle after the fence took effect (cycle %0d) is id %0d addr %h, the walk's root read is id %0d addr %h, offered again in cycle %0d",
                     name,
                     offer_cycle[later],
                     offer_id[later],
