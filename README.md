@@ -223,13 +223,14 @@ is that of this README's commit. The figures by unit are in
 
 ### Fence models
 
-Measured by `make model` on commit f4ce923.
+Measured by `make model` on commit c1134fc, whose models and RTL are those of
+this README's commit.
 
 | Figure | Measured |
 |---|---|
 | Models | four, no error |
 | States of the largest model | 1,885,342 |
-| Longest model | 248 seconds |
+| Longest model | 124 seconds |
 
 ### Gate-level check
 
@@ -307,7 +308,7 @@ built, and no known issue above is a data corruption or a hang.
 | Check | Passes when | Last result |
 |---|---|---|
 | `bash .ci/run` | every target passes on a clean clone with an empty HOME | timed on earlier commits (see Times), not run for the release |
-| `make model` | every model finishes without error within five minutes | no error on commit f4ce923 |
+| `make model` | every model finishes without error within five minutes | no error on commit c1134fc |
 | `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 62b5a86 |
 | `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | not passed, because dkt_sdn misses hold, dkt_ctx has not been laid out, and several units were laid out on older RTL |
 | `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 30c80b3 |
