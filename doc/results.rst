@@ -383,36 +383,37 @@ each unit and of the whole run.
 Unit runs
 ~~~~~~~~~
 
-The README lists the last run of each unit. These runs were made on four RTL
-versions, and no version has been laid out whole:
+The README lists the last run of each unit. Seven units were laid out with
+the RTL of the README's commit: dkt_sdn_relookup, dkt_scrub, dkt_wsched,
+dkt_l2_probe and dkt_vswc on commit c1134fc (578 s, 361 s, 1,428 s, 734 s and
+1,029 s, two CPUs each beside the dkt_ctx run), dkt_ctx on commit a489b9a
+(3,742 s on eight CPUs) and dkt_sdn on commit 6606c0e (5,174 s beside other
+layouts). The other seven were laid out on older RTL:
 
-- dkt_l2_collect, dkt_gtlb and dkt_l2_bank on the RTL after the release read
-  (commit 3cfe6e7, and dkt_l2_bank on a later commit with the same RTL for
-  that unit). The only change to these units since then sizes the G-TLB
-  lookup age from the arbiter's limit, which gives the same 4 bits.
-- dkt_sdn on the landed RTL (commit 6606c0e).
+- dkt_l2_collect, dkt_gtlb and dkt_l2_bank on commit 3cfe6e7. Their RTL
+  differs from the README's commit in the FIFO's removed flush port (tied low
+  in every instance) and in the expression of the G-TLB lookup age width
+  (the same 4 bits).
 - dkt_l1_slice and dkt_walk on commit 081d8bd, before the release read.
-- The other units on the RTL before the kill copies of dkt_ctx.
-
-The RTL of dkt_walk, dkt_wsched, dkt_sdn_relookup and dkt_l2_probe has changed
-since their runs. The runs of dkt_l2_collect, dkt_gtlb, dkt_l2_bank and
-dkt_sdn took 4,294 s, 2,714 s, 4,116 s and 5,174 s beside other layouts.
+- dkt_l2_front and dkt_l2_huge on the RTL before the kill copies of dkt_ctx.
 
 ``syn/config.mk`` aims hold repair 2 ps above zero, and 10 ps for dkt_walk,
-dkt_l2_collect and dkt_sdn, because routed wires at the fast corner come out
-a few ps short of the estimate. dkt_l2_collect missed hold at the fast corner
-by 0.2 ps on one endpoint with no margin after global routing, and passes
-with 10 ps. dkt_sdn misses hold at the fast corner by 1.4 ps on one endpoint
-with 2 ps, and no run with 10 ps has been made. A margin of 20 ps stopped
-dkt_sdn_relookup, and 10 ps stopped dkt_l2_probe, at the resizer's hold
-buffer limit in clock tree synthesis.
+dkt_l2_collect, dkt_ctx and dkt_sdn, because routed wires at the fast corner
+come out a few ps short of the estimate. dkt_l2_collect missed hold at the
+fast corner by 0.2 ps on one endpoint with no margin, and dkt_ctx by 3.3 ps
+on two endpoints with 2 ps (60,263 cells, setup +42.0 and +444.2 ps, 6,004 s).
+Both pass with 10 ps. dkt_sdn misses hold at the fast corner by 1.4 ps on one
+endpoint with 2 ps. With 10 ps and then 5 ps its clock tree synthesis stopped
+after 6,168 hold buffers at the resizer's default limit of 20% of the
+instances, in 504 s each, so ``syn/cts_buffers.tcl`` now raises that limit to
+40% for dkt_sdn. A margin of 20 ps stopped dkt_sdn_relookup, and 10 ps
+stopped dkt_l2_probe, at the same limit.
 
-An earlier run of dkt_sdn was killed when the machine ran out of memory, at
-9.0 GB in detailed routing beside another layout, a synthesis and a netlist
-simulation. dkt_ctx has not been laid out. Its detailed routing was killed
-when the machine ran out of memory, at 13.8 GB in that process at half of its
-first iteration, beside two other layouts and a synthesis, and two later runs
-were stopped before detailed routing to leave the memory to other runs.
+Detailed routing is the step that needs the memory. dkt_ctx took 18.7 GB in
+it on eight threads, dkt_sdn about 9 GB, and dkt_gtlb and dkt_l2_bank about
+8.5 GB each, so the large units run one at a time. Earlier runs of dkt_sdn
+and dkt_ctx were killed when the machine ran out of memory beside other
+layouts and a synthesis.
 
 CI times
 --------
