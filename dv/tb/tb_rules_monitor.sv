@@ -20,6 +20,13 @@ package tb_rules_pkg;
   longint last_park;
   longint cycle;
 
+  // -2 names the instance, -1 its up port, and 0 or more a down port
+  function automatic string port_name(int node, int port);
+    if (port == -2) return $sformatf("instance %0d", node);
+    if (port == -1) return $sformatf("instance %0d up port", node);
+    return $sformatf("instance %0d down port %0d", node, port);
+  endfunction
+
   function automatic longint walk_time(longint memory);
     return 24 * (memory + 8);
   endfunction
@@ -287,10 +294,7 @@ module tb_rules_hold_check
 );
   string name;
 
-  initial
-    name = PORT == -2 ? $sformatf("instance %0d", INSTANCE) :
-        PORT == -1 ? $sformatf("instance %0d up port", INSTANCE) :
-        $sformatf("instance %0d down port %0d", INSTANCE, PORT);
+  initial name = tb_rules_pkg::port_name(INSTANCE, PORT);
 
   longint cycle;
   longint rise;
@@ -375,10 +379,7 @@ module tb_rules_link_monitor
 );
   string name;
 
-  initial
-    name = PORT == -2 ? $sformatf("instance %0d", INSTANCE) :
-        PORT == -1 ? $sformatf("instance %0d up port", INSTANCE) :
-        $sformatf("instance %0d down port %0d", INSTANCE, PORT);
+  initial name = tb_rules_pkg::port_name(INSTANCE, PORT);
 
   int usable[SDN_CLASSES];
   logic [SDN_CLASSES-1:0] counted_q;
