@@ -429,3 +429,9 @@ of it in Verilator) and ``dv/tb`` (273 s, 117 s in Verilator), and the longest
 run was fence_random seed 3 (324 s against its limit of 600 s). The mutant
 runs are led by the nine rows on ``dv/tb``, each of which builds the whole
 testbench at ``-O0``.
+
+The last run, on commit 1e11668, shared its eight CPUs with the layouts of
+dkt_sdn and dkt_l2_front and took 1,975 s: make test 1,036 s, make mutants
+940 s with the six rows placed by hand, make lint 123 s, make elab 76 s and
+make formal 103 s beside make test, and make coverage 2 s. fence_random seed 3
+ran 388 s against its limit of 600 s.

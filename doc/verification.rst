@@ -2270,7 +2270,7 @@ Results
 ~~~~~~~
 
 The figures below come from the ``make coverage`` of one ``bash .ci/run``
-on a clean clone of commit b28026a, 126 runs, all passing. The target
+on a clean clone of commit 1e11668, 132 runs, all passing. The target
 reported them as met.
 
 .. list-table::
@@ -2322,8 +2322,8 @@ reported them as met.
      - 106 of 106
      - 100.0%
    * - walk
-     - 273 of 277
-     - 98.6%
+     - 277 of 277
+     - 100.0%
      - 96 of 96
      - 100.0%
    * - wc
@@ -2337,22 +2337,22 @@ reported them as met.
      - 54 of 54
      - 100.0%
    * - total
-     - 1291 of 1295
-     - 99.7%
+     - 1295 of 1295
+     - 100.0%
      - 799 of 804
      - 99.4%
 
 All four cover properties of dkt_wsched are reached, and every cover point
 of this plan is hit.
 
-The nine points still missed are listed in ``coverage/missed.txt`` and are
-not excluded. Five are branches: the saturation arms of the age counters of
+The five points still missed are listed in ``coverage/missed.txt`` and are
+not excluded. All are branches: the saturation arms of the age counters of
 the L2 bank and G-TLB arbiters (three points), the R-stall count of dkt_top
 (R ready was never low while a read was open) and the last fallback of the 1G
-array's victim choice. Four are the lines of the walker step for a G-TLB hit
-on the implicit read of a VS table whose G-stage leaf denies that read. The
-selection reached them before ``dv/unit/walk restart`` stopped drawing
-identity contexts, which changed its random draws.
+array's victim choice. The four lines of the walker step for a G-TLB hit on
+the implicit read of a VS table whose G-stage leaf denies that read were
+missed on commit b28026a, after ``dv/unit/walk restart`` stopped drawing
+identity contexts, and are reached again.
 
 The selection now also runs ``dv/unit/walk gtlb_implicit`` (seed 24) for
 those lines. It maps a guest page that holds a VS table as a data page too,
@@ -2363,8 +2363,10 @@ the reference walk. Each of its 30 cases, at every VS level below the root
 of Sv39 and Sv48 over Sv39x4 and Sv48x4, takes that hit. With the permission
 test of that hit removed in a copy of the RTL, the walk goes on to read the
 table and gtlb_implicit fails. The coverage data of this run alone shows the
-four lines reached. ``make coverage`` has not been run since, so the figures
-above still leave them out.
+four lines reached, and so does the selection above. The testbenches also
+flip some ready inputs for one time unit before each sample to check that no
+output depends on them combinationally (see the port checks), and the
+coverage counters also count the logic evaluated then.
 
 Run time
 ~~~~~~~~
