@@ -46,10 +46,10 @@ export PLACE_DENSITY = 0.55
 
 # Hold is repaired on estimated wires, and routed wires at the fast corner come out a few ps short
 # of that (0.3 ps in dkt_sdn_relookup, 5.2 ps in dkt_walk, 0.2 ps in dkt_l2_collect, 3.4 ps in
-# dkt_sdn, 5.3 ps in dkt_ctx, 3.5 ps in dkt_l2_front), so the repair aims above zero. A wide margin makes the resizer run
-# out of hold buffers in clock tree synthesis on units whose inputs reach flops directly (at 20 ps
-# in dkt_sdn_relookup, 10 ps in dkt_l2_probe, 5 ps in dkt_sdn), so only the large units that
-# missed get more than 2 ps, and dkt_sdn gets twice the default share of buffers.
+# dkt_sdn, 5.3 ps in dkt_ctx, 3.5 ps in dkt_l2_front), so the repair aims above zero. A wide
+# margin makes the resizer run out of hold buffers in clock tree synthesis on units whose inputs
+# reach flops directly (at 20 ps in dkt_sdn_relookup, 10 ps in dkt_l2_probe, 5 ps in dkt_sdn),
+# so only the units that missed get more, and dkt_sdn gets twice the default share of buffers.
 export HOLD_SLACK_MARGIN = $(if $(filter dkt_walk dkt_l2_collect dkt_ctx dkt_sdn,$(DKT_UNIT)),10,$(if $(filter dkt_l2_front,$(DKT_UNIT)),5,2))
 ifeq ($(DKT_UNIT),dkt_sdn)
 export PRE_CTS_TCL = $(DKT_ROOT)/syn/cts_buffers.tcl
