@@ -383,19 +383,20 @@ each unit and of the whole run.
 Unit runs
 ~~~~~~~~~
 
-The README lists the last run of each unit. Seven units were laid out with
+The README lists the last run of each unit. Eight units were laid out with
 the RTL of the README's commit: dkt_sdn_relookup, dkt_scrub, dkt_wsched,
 dkt_l2_probe and dkt_vswc on commit c1134fc (578 s, 361 s, 1,428 s, 734 s and
 1,029 s, two CPUs each beside the dkt_ctx run), dkt_ctx on commit a489b9a
-(3,742 s on eight CPUs) and dkt_sdn on commit 6606c0e (5,174 s beside other
-layouts). The other seven were laid out on older RTL:
+(3,742 s on eight CPUs), dkt_l2_front on commit 1e11668 (1,924 s on two CPUs)
+and dkt_sdn on commit 6606c0e (5,174 s beside other layouts). The other six
+were laid out on older RTL:
 
 - dkt_l2_collect, dkt_gtlb and dkt_l2_bank on commit 3cfe6e7. Their RTL
   differs from the README's commit in the FIFO's removed flush port (tied low
   in every instance) and in the expression of the G-TLB lookup age width
   (the same 4 bits).
 - dkt_l1_slice and dkt_walk on commit 081d8bd, before the release read.
-- dkt_l2_front and dkt_l2_huge on the RTL before the kill copies of dkt_ctx.
+- dkt_l2_huge on the RTL before the kill copies of dkt_ctx.
 
 ``syn/config.mk`` aims hold repair 2 ps above zero, and 10 ps for dkt_walk,
 dkt_l2_collect, dkt_ctx and dkt_sdn, because routed wires at the fast corner
@@ -407,7 +408,10 @@ endpoint with 2 ps. With 10 ps and then 5 ps its clock tree synthesis stopped
 after 6,168 hold buffers at the resizer's default limit of 20% of the
 instances, in 504 s each, so ``syn/cts_buffers.tcl`` now raises that limit to
 40% for dkt_sdn. A margin of 20 ps stopped dkt_sdn_relookup, and 10 ps
-stopped dkt_l2_probe, at the same limit.
+stopped dkt_l2_probe, at the same limit. dkt_l2_front passed with no margin on
+the RTL before the kill copies of dkt_ctx (+0.6 ps at the fast corner) and
+misses by 1.5 ps on one endpoint with 2 ps on the README's RTL, so its margin
+is now 5 ps.
 
 Detailed routing is the step that needs the memory. dkt_ctx took 18.7 GB in
 it on eight threads, dkt_sdn about 9 GB, and dkt_gtlb and dkt_l2_bank about
