@@ -388,8 +388,10 @@ the RTL of the README's commit: dkt_sdn_relookup, dkt_scrub, dkt_wsched,
 dkt_l2_probe and dkt_vswc on commit c1134fc (578 s, 361 s, 1,428 s, 734 s and
 1,029 s, two CPUs each beside the dkt_ctx run), dkt_ctx on commit a489b9a
 (3,742 s on eight CPUs), dkt_l2_front on commit 1e11668 (1,924 s on two CPUs)
-and dkt_sdn on commit 6606c0e (5,174 s beside other layouts). The other six
-were laid out on older RTL:
+and dkt_sdn on commit e5b8b8c. The dkt_sdn run was held before global routing
+while dkt_ctx routed, its script stopped then, and the flow was started again
+from the saved clock tree result (about 500 s, then 2,209 s on eight CPUs
+beside CI). The other six were laid out on older RTL:
 
 - dkt_l2_collect, dkt_gtlb and dkt_l2_bank on commit 3cfe6e7. Their RTL
   differs from the README's commit in the FIFO's removed flush port (tied low
@@ -404,10 +406,11 @@ come out a few ps short of the estimate. dkt_l2_collect missed hold at the
 fast corner by 0.2 ps on one endpoint with no margin, and dkt_ctx by 3.3 ps
 on two endpoints with 2 ps (60,263 cells, setup +42.0 and +444.2 ps, 6,004 s).
 Both pass with 10 ps. dkt_sdn misses hold at the fast corner by 1.4 ps on one
-endpoint with 2 ps. With 10 ps and then 5 ps its clock tree synthesis stopped
-after 6,168 hold buffers at the resizer's default limit of 20% of the
-instances, in 504 s each, so ``syn/cts_buffers.tcl`` now raises that limit to
-40% for dkt_sdn. A margin of 20 ps stopped dkt_sdn_relookup, and 10 ps
+endpoint with 2 ps (commit 6606c0e, the same RTL, 34,376 cells). With 10 ps
+and then 5 ps its clock tree synthesis stopped after 6,168 hold buffers at the
+resizer's default limit of 20% of the instances, in 504 s each, so
+``syn/cts_buffers.tcl`` raises that limit to 40% for dkt_sdn, which then
+passes with 10 ps (7,750 hold buffers in clock tree synthesis). A margin of 20 ps stopped dkt_sdn_relookup, and 10 ps
 stopped dkt_l2_probe, at the same limit. dkt_l2_front passed with no margin on
 the RTL before the kill copies of dkt_ctx (+0.6 ps at the fast corner) and
 misses by 1.5 ps on one endpoint with 2 ps on the README's RTL, so its margin
