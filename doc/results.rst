@@ -390,8 +390,8 @@ dkt_l2_probe and dkt_vswc on commit c1134fc (578 s, 361 s, 1,428 s, 734 s and
 (3,742 s on eight CPUs), dkt_l2_front on commit 1e11668 (1,924 s on two CPUs)
 and dkt_sdn on commit e5b8b8c. The dkt_sdn run was held before global routing
 while dkt_ctx routed, its script stopped then, and the flow was started again
-from the saved clock tree result (about 500 s, then 2,209 s on eight CPUs
-beside CI). The other six were laid out on older RTL:
+from the saved clock tree result. That second part took 2,209 s on eight
+CPUs beside CI. The other six were laid out on older RTL:
 
 - dkt_l2_collect, dkt_gtlb and dkt_l2_bank on commit 3cfe6e7. Their RTL
   differs from the README's commit in the FIFO's removed flush port (tied low
