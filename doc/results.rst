@@ -413,8 +413,9 @@ resizer's default limit of 20% of the instances, in 504 s each, so
 passes with 10 ps (7,750 hold buffers in clock tree synthesis). A margin of 20 ps stopped dkt_sdn_relookup, and 10 ps
 stopped dkt_l2_probe, at the same limit. dkt_l2_front passed with no margin on
 the RTL before the kill copies of dkt_ctx (+0.6 ps at the fast corner) and
-misses by 1.5 ps on one endpoint with 2 ps on the README's RTL, so its margin
-is now 5 ps.
+misses on one endpoint on the README's RTL, by 1.5 ps with 2 ps (1,924 s on
+two CPUs) and by 0.1 ps with 5 ps (7,843 cells, setup +235.6 and +592.6 ps,
+hold +14.1 ps at the slow corner, 671 s on three CPUs, commit c1e05cf).
 
 Detailed routing is the step that needs the memory. dkt_ctx took 18.7 GB in
 it on eight threads, dkt_sdn about 9 GB, and dkt_gtlb and dkt_l2_bank about
