@@ -401,7 +401,7 @@ CPUs beside CI. The other six were laid out on older RTL:
 - dkt_l2_huge on the RTL before the kill copies of dkt_ctx.
 
 ``syn/config.mk`` aims hold repair 2 ps above zero, and 10 ps for dkt_walk,
-dkt_l2_collect, dkt_ctx and dkt_sdn, because routed wires at the fast corner
+dkt_l2_collect, dkt_ctx, dkt_sdn and dkt_l2_front, because routed wires at the fast corner
 come out a few ps short of the estimate. dkt_l2_collect missed hold at the
 fast corner by 0.2 ps on one endpoint with no margin, and dkt_ctx by 3.3 ps
 on two endpoints with 2 ps (60,263 cells, setup +42.0 and +444.2 ps, 6,004 s).
@@ -415,7 +415,8 @@ stopped dkt_l2_probe, at the same limit. dkt_l2_front passed with no margin on
 the RTL before the kill copies of dkt_ctx (+0.6 ps at the fast corner) and
 misses on one endpoint on the README's RTL, by 1.5 ps with 2 ps (1,924 s on
 two CPUs) and by 0.1 ps with 5 ps (7,843 cells, setup +235.6 and +592.6 ps,
-hold +14.1 ps at the slow corner, 671 s on three CPUs, commit c1e05cf).
+hold +14.1 ps at the slow corner, 671 s on three CPUs, commit c1e05cf). With
+10 ps and the hold-buffer share of dkt_sdn it passes (512 s on six CPUs).
 
 Detailed routing is the step that needs the memory. dkt_ctx took 18.7 GB in
 it on eight threads, dkt_sdn about 9 GB, and dkt_gtlb and dkt_l2_bank about

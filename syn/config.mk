@@ -49,9 +49,10 @@ export PLACE_DENSITY = 0.55
 # dkt_sdn, 5.3 ps in dkt_ctx, 3.5 ps in dkt_l2_front), so the repair aims above zero. A wide
 # margin makes the resizer run out of hold buffers in clock tree synthesis on units whose inputs
 # reach flops directly (at 20 ps in dkt_sdn_relookup, 10 ps in dkt_l2_probe, 5 ps in dkt_sdn),
-# so only the units that missed get more, and dkt_sdn gets twice the default share of buffers.
-export HOLD_SLACK_MARGIN = $(if $(filter dkt_walk dkt_l2_collect dkt_ctx dkt_sdn,$(DKT_UNIT)),10,$(if $(filter dkt_l2_front,$(DKT_UNIT)),5,2))
-ifeq ($(DKT_UNIT),dkt_sdn)
+# so only the units that missed get 10 ps, and dkt_sdn and dkt_l2_front get twice the default
+# share of buffers.
+export HOLD_SLACK_MARGIN = $(if $(filter dkt_walk dkt_l2_collect dkt_ctx dkt_sdn dkt_l2_front,$(DKT_UNIT)),10,2)
+ifneq ($(filter dkt_sdn dkt_l2_front,$(DKT_UNIT)),)
 export PRE_CTS_TCL = $(DKT_ROOT)/syn/cts_buffers.tcl
 export DKT_MAX_BUFFER_PERCENT = 40
 endif
