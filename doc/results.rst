@@ -383,22 +383,21 @@ each unit and of the whole run.
 Unit runs
 ~~~~~~~~~
 
-The README lists the last run of each unit. Eight units were laid out with
+The README lists the last run of each unit. Nine units were laid out with
 the RTL of the README's commit: dkt_sdn_relookup, dkt_scrub, dkt_wsched,
 dkt_l2_probe and dkt_vswc on commit c1134fc (578 s, 361 s, 1,428 s, 734 s and
 1,029 s, two CPUs each beside the dkt_ctx run), dkt_ctx on commit a489b9a
-(3,742 s on eight CPUs), dkt_l2_front on commit 1e11668 (1,924 s on two CPUs)
-and dkt_sdn on commit e5b8b8c. The dkt_sdn run was held before global routing
+(3,742 s on eight CPUs), dkt_l2_huge on commit 1e11668 (1,235 s on two
+CPUs), dkt_l2_front (see below) and dkt_sdn on commit e5b8b8c. The dkt_sdn run was held before global routing
 while dkt_ctx routed, its script stopped then, and the flow was started again
 from the saved clock tree result. That second part took 2,209 s on eight
-CPUs beside CI. The other six were laid out on older RTL:
+CPUs beside CI. The other five were laid out on older RTL:
 
 - dkt_l2_collect, dkt_gtlb and dkt_l2_bank on commit 3cfe6e7. Their RTL
   differs from the README's commit in the FIFO's removed flush port (tied low
   in every instance) and in the expression of the G-TLB lookup age width
   (the same 4 bits).
 - dkt_l1_slice and dkt_walk on commit 081d8bd, before the release read.
-- dkt_l2_huge on the RTL before the kill copies of dkt_ctx.
 
 ``syn/config.mk`` aims hold repair 2 ps above zero, and 10 ps for dkt_walk,
 dkt_l2_collect, dkt_ctx, dkt_sdn and dkt_l2_front, because routed wires at the fast corner

@@ -257,10 +257,10 @@ extracted parasitics. Every unit listed has every net routed and no router
 DRC violation. Cells are standard cells without the physical-only cells. The
 hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk` for the run.
 
-Eight units were laid out with the RTL of this README's commit (on commits
-c1134fc, a489b9a and e5b8b8c, and dkt_l2_front on 4f78157 with the
+Nine units were laid out with the RTL of this README's commit (on commits
+c1134fc, a489b9a, e5b8b8c and 1e11668, and dkt_l2_front on 4f78157 with the
 configuration of the next commit, whose RTL is the same).
-The other six were laid out on older RTL, listed in `doc/results.rst` with the
+The other five were laid out on older RTL, listed in `doc/results.rst` with the
 method and the history of each run.
 
 | Unit | RTL | Cells | Setup WC, BC | Hold WC, BC | Hold margin | Result |
@@ -271,9 +271,9 @@ method and the history of each run.
 | dkt_l2_probe | this | 4,611 | +1,075.3, +1,433.6 ps | +8.7, +1.6 ps | 2 ps | pass |
 | dkt_vswc | this | 7,075 | +544.5, +1,132.0 ps | +13.2, +1.6 ps | 2 ps | pass |
 | dkt_l2_front | this | 7,881 | +235.4, +591.6 ps | +21.1, +9.2 ps | 10 ps | pass |
+| dkt_l2_huge | this | 8,226 | +918.5, +1,375.5 ps | +19.2, +1.2 ps | 2 ps | pass |
 | dkt_ctx | this | 64,503 | +40.7, +448.7 ps | +66.5, +5.7 ps | 10 ps | pass |
 | dkt_sdn | this | 37,317 | +195.0, +590.4 ps | +70.6, +7.0 ps | 10 ps | pass |
-| dkt_l2_huge | older | 9,075 | +918.7, +1,361.3 ps | +26.0, +9.5 ps | 10 ps | pass |
 | dkt_l2_collect | older | 13,639 | +155.9, +551.0 ps | +21.1, +10.3 ps | 10 ps | pass |
 | dkt_l1_slice | older | 20,957 | +372.7, +780.7 ps | +30.9, +0.2 ps | 2 ps | pass |
 | dkt_l2_bank (8 macros) | older | 25,521 | +244.9, +674.9 ps | +55.7, +1.7 ps | 2 ps | pass |
@@ -298,7 +298,7 @@ fails on any error that its pattern does not match.
 |---|---|
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
 | Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The layout of `make pnr` covers the reduced sizes only, unit by unit. |
-| Layout of the whole block | The reduced block is laid out unit by unit, so the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Six units were laid out on older RTL (see Layout). |
+| Layout of the whole block | The reduced block is laid out unit by unit, so the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Five units were laid out on older RTL (see Layout). |
 | Flop models of the netlist smoke | Verilator 5.052 turns the sequential UDP tables of the PDK's flop models into blocking assignments, so a flop can take the value that its driving flop takes on the same edge. The Verilator build of the netlist therefore takes its flops from `dv/gate/seq_cells.sv`, which update with nonblocking assignments. Every `make gate` first compares these models with the PDK's in Icarus and fails on a flop of the netlist that has no model. The PDK's flop models run only in the Icarus reset check. A routed netlist has not been simulated. |
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
 | Mutants | Every one of the 36 rows is enabled. Each row is a deliberate one-line fault, applied to a copy of the repository. Thirty rows were drawn at random. M32 to M37 were placed by hand on lines that changed after the draw (the eviction withhold in dkt_ctx_resolve and dkt_sdn, the alive flop of dkt_ctx_resolve, the relookup hold, the free-entry count of the walk scheduler and the PTE valid of the walker step), and each is killed by a unit test (`doc/verification.rst`). In the `bash .ci/run` of commit 1e11668, `make mutants` killed 33 rows, proved M16 equivalent and waived two. Two rows are waived as equivalent, each proved by eqy at reduced sizes (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
@@ -318,7 +318,7 @@ built, and no known issue above is a data corruption or a hang.
 | `bash .ci/run` | every target passes on a clean clone with an empty HOME | passed on commit 1e11668 (see Times), not run for the release |
 | `make model` | every model finishes without error within five minutes | no error on commit c1134fc |
 | `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 62b5a86 |
-| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | not passed, because six units were laid out on older RTL |
+| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | not passed, because five units were laid out on older RTL |
 | `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 30c80b3 |
 | Known issues | each is fixed, or is neither a data corruption nor a hang | open (see Known issues) |
 
