@@ -26,7 +26,8 @@ module tb_rules_park_tap (
   end
 endmodule
 
-// the L2 finishes its oldest probe within 4 cycles and each later one within 2 of the one before
+// the L2 finishes its oldest probe within 5 cycles of its arrival and each later one within 2 of
+// the one before
 module tb_rules_probe_tap (
   input logic clk,
   input logic rst_n,
