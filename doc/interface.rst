@@ -325,8 +325,13 @@ reference model, the permission bits through translations of the model.
 Latency and throughput
 ----------------------
 
-The figures below hold at zero contention for a request whose context is
-already current in its slice. A request whose context is not current waits
+The latencies of single requests below hold at zero contention for a request
+whose context is already current in its slice. Zero contention means that
+the request is the only one in flight in the block. No other request of any
+core is outstanding, and no walk, fill, fence, probe or urgent sweep is in
+progress, so the request meets no other requester at its slice, at the L2
+banks or at its response port. The rows on lookups per cycle and on fences
+state their own conditions. A request whose context is not current waits
 for a context resolve, and one whose context table is full waits for an
 eviction as well. Neither has a latency of its own beyond the response bound.
 
@@ -336,7 +341,8 @@ eviction as well. Neither has a latency of its own beyond the response bound.
 
    * - Figure
      - Bound
-   * - Lookups per cycle at L1 hit, eight cores
+   * - Lookups per cycle while every core offers an L1 hit in every cycle
+       and accepts every response
      - 8, one per core
    * - L1 hit, handshake to response valid
      - 2 cycles
