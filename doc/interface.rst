@@ -375,12 +375,17 @@ figures and the rules on faults, fences and reset, the number of reads that
 a request causes is free.
 
 Response bound
-   A request is answered exactly once. While every core accepts responses and
-   memory accepts every read address and returns its data within M cycles of
-   the cycle in which the address is first offered, a request is answered
-   within 4 x 24 x (M + 8) + 256 cycles of its handshake, not counting cycles
-   in which any core holds a response back. The bound grows by one walk time
-   of 24 x (M + 8) cycles for every fence that covers the request and takes
+   A request is answered exactly once. While memory accepts every read
+   address and returns its data within M cycles of the cycle in which the
+   address is first offered, a request is answered within
+   4 x 24 x (M + 8) + 256 cycles of its handshake, not counting the cycles in
+   which a core holds a response back (``core_resp_valid_o`` high and
+   ``core_resp_ready_i`` low). For a translation and a local fence these are
+   the cycles of the cores of the request's own instance. For a broadcast
+   fence they are the cycles of every core of the tree, because its answer
+   waits for the responses held in each instance that applies it (see Old
+   answers after retirement). The bound grows by one walk time of
+   24 x (M + 8) cycles for every fence that covers the request and takes
    effect while it is being walked.
 
 Translation
@@ -654,12 +659,15 @@ Fence admission
 ~~~~~~~~~~~~~~~
 
 The fence unit takes at most one fence per cycle. It grants in rotation
-among the eight cores, the retry of a parked fence and the applies from the
-tree, so a fence that stays eligible is taken after at most nine others. A
-core fence is eligible only while every condition below holds. Fences already
-taken, applies of broadcast fences and their acks go on regardless. The last
-column gives how long each condition can keep a fence waiting while every
-core accepts its responses and memory answers within the response bound's M.
+among ten requesters (the eight cores, the retry of a parked fence and the
+link buffer of applies from the tree), and each of them is granted at most
+once ahead of a fence that stays eligible. Such a fence is therefore taken
+after at most nine other fences, of which at most seven come from other
+cores. A core fence is eligible only while every condition below holds.
+Fences already taken, applies of broadcast fences and their acks go on
+regardless. The last column gives how long each condition can keep a fence
+waiting while every core of the tree accepts its responses and memory
+answers within the response bound's M.
 These waits are derived from the RTL and have not been measured one by one.
 
 .. list-table::
@@ -727,8 +735,8 @@ Restart hold
    response-class credit, which is 16 cycles in a tree two hops deep with
    links without delay. A fall travels the same way.
 
-   While every core accepts its responses, the hold falls once every
-   translation that raised it has been answered, which is within the
+   While every core of the tree accepts its responses, the hold falls once
+   every translation that raised it has been answered, which is within the
    response bound of that translation. The bound grows by one walk time for
    each covering fence that takes effect while the hold is high. Such a
    fence can only be one taken before the hold reached its instance, the
@@ -1112,9 +1120,9 @@ Response time of a broadcast fence
    from the root to an instance, at most 7), d the depth of the origin and
    F the flit delay of every link (0 for direct wiring). When no other fence
    is in the tree or offered to a fence unit on the way, every link holds
-   its credits, every core accepts its responses and no other response waits
-   at the origin's port, the response of a broadcast fence is valid at the
-   origin at most
+   its credits, every core of the tree accepts its responses and no other
+   response waits at the origin's port, the response of a broadcast fence is
+   valid at the origin at most
 
    T = 2 x (d + D) x (2 + F) + 10 + P
 
@@ -1142,11 +1150,11 @@ Response time of a broadcast fence
    (D = 7) can exceed it for an origin at depth 6 or 7.
 
    Contention adds to T. Each fence that a fence unit on the way grants ahead
-   of the apply adds a cycle (at most nine in each instance), and so does
-   each response that the origin's port takes ahead of the fence's response
-   (at most nine). A parked apply, probes queued ahead and responses held
-   back by cores add their own waits (see Fence admission and Old answers
-   after retirement).
+   of the apply adds a cycle (at most one rotation in each instance, see
+   Fence admission), and so does each response that the origin's port takes
+   ahead of the fence's response (bounded under Handshakes). A parked apply,
+   probes queued ahead and responses held back by cores add their own waits
+   (see Fence admission and Old answers after retirement).
 
 Protocol errors
    A flit whose message does not belong to its class and direction, an ack
