@@ -550,22 +550,28 @@ stage, and an address fence can escalate as described below). Such
 translations are walked again.
 
 Take effect
-   A context fence (one with rs1 x0, and every hfence.gvma) handshaken in
-   cycle t takes effect for every translation handshaken on any core in
-   cycle t + 2 or later. A translation handshaken before t + 2 may be
-   answered with the old or the new translation, and the choice is free. The
-   fence is answered once it has completed, which for an hfence.gvma with an
-   address includes the removal of the G-stage page. An address fence takes
-   effect for every translation handshaken after its response has been
-   accepted. An apply of a broadcast fence from another instance takes effect
-   in the same way, two cycles after the fence unit takes it from its link
-   buffer. That cycle is not shown at the ports. A translation of that
-   instance handshaken after the fence's response has been accepted at its
-   origin sees the fence, and one handshaken earlier may see either.
-   A fence that would advance an epoch onto its floor is parked and
-   retried 16 cycles later, and again until the scrubber has swept. It takes
-   effect two cycles after the retry that is taken, and fences on other
-   contexts go on meanwhile. A park is not shown at the ports either, so a
+   A fence that the fence unit takes in cycle t (a core fence at its
+   handshake) takes effect at the closing edge of cycle t + 2, unless it is
+   parked there. The rules below on translations in flight, fills and held
+   responses refer to that edge for every form. A context fence (one with
+   rs1 x0, and every hfence.gvma) is seen by every translation handshaken on
+   any core of the instance in cycle t + 2 or later. A translation handshaken before t + 2
+   may be answered with the old or the new translation, and the choice is
+   free. The fence is answered once it has completed, which for an
+   hfence.gvma with an address includes the removal of the G-stage page. An
+   address fence removes its page from the SRAM arrays by probes that start
+   in t + 3, so it is seen by every translation handshaken after its
+   response has been accepted, and an earlier one may see either. An apply
+   of a broadcast fence from another instance takes effect in the same way,
+   two cycles after the fence unit takes it from its link buffer. That cycle
+   is not shown at the ports. A translation of that instance handshaken
+   after the fence's response has been accepted at its origin sees the
+   fence, and one handshaken earlier may see either.
+
+   A fence that would advance an epoch onto its floor is parked and retried
+   16 cycles later, and again until the scrubber has swept. It takes effect
+   at the closing edge of the second cycle after the retry that is taken,
+   and fences on other contexts go on meanwhile. A park is not shown at the ports either, so a
    checker that cannot rule one out must accept either answer for a
    translation handshaken before the fence's response is accepted.
 
@@ -620,22 +626,27 @@ Fences that reach a translation in flight
 
 Fills
    No array of the block holds a translation from a walk that read a
-   page-table entry before a fence covering it took effect. A walk that is
-   covered by a fence while it runs is restarted from its root. A walk covered
-   after its last read answers its requests, and none of its fills reaches an
-   array after the fence takes effect. Fills that it wrote before are removed
-   by the fence, as every entry written before the fence is.
+   page-table entry before a fence covering it took effect. A read counts as
+   before the fence when its AR handshake falls in cycle t + 2 or earlier. A
+   walk that is covered by a fence while it runs is restarted from its root.
+   A walk covered after its last read answers its requests, and no array
+   writes its fills after cycle t + 2. A fill that the L2 or the G-TLB
+   accepts in cycle t + 2 itself is dropped as well, whether or not the
+   fence advances an epoch. Fills written before are removed by the fence,
+   as every entry written before the fence is.
 
 Old answers after retirement
-   Once a fence has been answered, no core of an instance that has applied it
-   receives a response carrying a translation that the fence covered, unless
-   that response was already valid on its port when the fence took effect.
-   Before the fence is answered, such responses must have been accepted. This
-   holds for local fences and for the apply of a broadcast fence in every
-   instance, so a core that holds ``core_resp_ready_i`` low delays the
-   answer to every fence that takes effect in its instance meanwhile,
-   broadcast fences of other instances included. A core must keep accepting
-   translation responses while one of its own fences is outstanding.
+   The response of a fence becomes valid only after every response that the
+   fence covers and that was valid on a core port of an applying instance
+   when the fence took effect has been accepted. No core of an applying
+   instance accepts a response carrying a translation that the fence covered
+   in or after the cycle in which the fence's response is accepted, whatever
+   the cycle in which that translation was handshaken. This holds for local
+   fences and for the apply of a broadcast fence in every instance, so a core
+   that holds ``core_resp_ready_i`` low delays the answer to every fence that
+   takes effect in its instance meanwhile, broadcast fences of other
+   instances included. A core must keep accepting translation responses
+   while one of its own fences is outstanding.
 
 Table changes
    Software may change a page-table entry only in a way that is made visible
@@ -772,7 +783,8 @@ order.
    * - A translation and an address fence of its page
      - A translation handshaken after the fence's response was accepted sees
        the fence. One handshaken before that, or in the cycle of the
-       acceptance, may see either answer.
+       acceptance, may see either answer, but an old answer is accepted
+       before the fence's response is (see Old answers after retirement).
    * - A fence and a walk in flight for a covered page
      - The walk restarts from its root, or, covered after its last read,
        answers and writes no further fill (see Fills). A reached translation
@@ -784,10 +796,10 @@ order.
        which the fence takes effect (t+2) is still offered in t+3 and treated
        in the same way. No other read of the covered attempt is offered.
    * - A fill and a fence of its page
-     - The fill is dropped when its walk read an entry before the fence took
-       effect. A walk that made all of its reads after that may fill. A fill
-       that reaches an array in the cycle in which a covering fence takes
-       effect is dropped as well.
+     - The fill is dropped when its walk made a read in cycle t + 2 or
+       earlier of the fence, and also when the L2 or the G-TLB accepts it in
+       cycle t + 2 (see Fills). A walk whose reads all fall after t + 2 may
+       fill.
    * - Fills of two walks into one L2 set or the 1G array, from one core or
        from several
      - Each fill reads the set before it writes. A fill replaces a live
@@ -806,9 +818,14 @@ order.
        bounded from its own handshake, and each is answered once complete,
        in any order.
    * - Two fences on one context
-     - Both take effect, each by the rule of its own form. An epoch that no
-       fill has used since its last advance is not advanced again, which
-       cannot be seen at the ports.
+     - Both take effect, each by the rule of its own form. A fence advances
+       an epoch only when the L2 or the G-TLB has accepted a fill carrying
+       the epoch's current value since its last advance, and otherwise kills
+       without advancing. A fill accepted in cycle t + 2 of a fence does not
+       count for that fence. It counts for the next fence when that fence
+       left the epoch, and whether it counts when that fence advanced the
+       epoch is free. An advance cannot be seen at the ports, except that it
+       brings the epoch nearer its floor and so nearer a park.
    * - A broadcast apply and a local fence in one instance
      - The apply waits in the link buffer and competes with the cores in the
        rotation. Their order is free. Each takes effect two cycles after the
@@ -821,9 +838,9 @@ order.
      - It is parked and retried. Other fences go on, and acks still leave the
        instance in the root's order.
    * - A fence and a response held back by a core
-     - The fence is not answered while a response that it covers, valid on
-       a port of its instance when the fence took effect, waits to be
-       accepted (see Old answers after retirement).
+     - The fence's response does not become valid while a response that it
+       covers, valid on a port of an applying instance when the fence took
+       effect, waits to be accepted (see Old answers after retirement).
    * - A table change and a translation
      - Either version is allowed until a fence that covers the change takes
        effect (see Table changes).
