@@ -91,7 +91,7 @@ the k-th slice counted from bit 0.
    * - ``up_rx_credit_o``
      - out
      - [1:0]
-     - Credit pulses to the parent.
+     - Credit pulses to the parent, one bit per class.
    * - ``down_tx_valid_o``, ``down_tx_flit_o``
      - out
      - [1:0], sdn_flit_t [1:0]
@@ -99,7 +99,8 @@ the k-th slice counted from bit 0.
    * - ``down_tx_credit_i``
      - in
      - [1:0][1:0]
-     - Credit pulses from child k.
+     - Credit pulses from child k, in bits 2k + 1 (response class) and 2k
+       (request class).
    * - ``down_rx_valid_i``, ``down_rx_flit_i``
      - in
      - [1:0], sdn_flit_t [1:0]
@@ -107,7 +108,7 @@ the k-th slice counted from bit 0.
    * - ``down_rx_credit_o``
      - out
      - [1:0][1:0]
-     - Credit pulses to child k.
+     - Credit pulses to child k, in bits 2k + 1 and 2k.
 
 The reduced build (define ``DKT_SMALL``) has four core ports and a 1-bit AXI
 id and is used for layout and gate-level checks only. Everything below
@@ -270,10 +271,21 @@ Encodings
 
 The header ``include/dkt_regs.h`` gives every value below, the response
 permission bits, the flit field positions, the message values, the credit
-bits, SDN_CREDITS and the strap positions as ``DKT_`` macros. Every
-multi-bit flit or strap field has a ``_WIDTH`` macro beside its ``_LSB``
-macro, and ``DKT_FLIT_WIDTH`` and ``DKT_STRAP_WIDTH`` give the whole flit and
-strap.
+bits, SDN_CREDITS and the strap positions as ``DKT_`` macros. Most macros
+carry the name used in this document behind ``DKT_`` (``DKT_OP_TRANSLATE``,
+``DKT_SDN_CREDITS``, ``DKT_FLIT_TAG_LSB``). The others are the message
+values (``DKT_MSG_REQUEST`` to ``DKT_MSG_HOLD``), the exception codes
+(``DKT_EXC_`` followed by ``INST``, ``LOAD`` or ``STORE`` and by
+``ACCESS``, ``PAGE`` or ``GUEST_PAGE``), the credit bits
+(``DKT_CREDIT_REQUEST_BIT`` and ``DKT_CREDIT_RESPONSE_BIT``), the strap
+fields (``DKT_STRAP_INSTANCE``, ``DKT_STRAP_ROOT_BIT`` and
+``DKT_STRAP_CHILD``) and the permission bits, which are masks of the 4-bit
+``perm`` field (``DKT_PERM_R``, ``DKT_PERM_W``, ``DKT_PERM_X`` and
+``DKT_PERM_U``). Every multi-bit flit or strap field has a ``_WIDTH``
+macro beside its ``_LSB`` macro, a one-bit field has a ``_BIT`` macro, and
+``DKT_FLIT_WIDTH`` and ``DKT_STRAP_WIDTH`` give the whole flit and strap.
+The header gives no positions of the core and AXI payloads, which are
+those of the tables of this document.
 ``dv/unit/regs`` checks each of them against ``dkt_pkg`` in both directions,
 and fails on any macro of the header that it does not check. It also checks
 every value outside the flit, credit and strap layouts against the C
