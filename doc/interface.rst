@@ -688,10 +688,10 @@ once ahead of a fence that stays eligible. Such a fence is therefore taken
 after at most nine other fences, of which at most seven come from other
 cores. A fence is eligible only while every condition below that applies
 to it holds. Fences already taken, and the acks and dones of the tree, go
-on regardless. The last column gives how long each
-condition can keep a fence waiting while every core of the tree accepts its
-responses and memory answers within the response bound's M. These waits
-are derived from the RTL and have not been measured one by one.
+on regardless. The last column gives how long each condition can keep a
+fence waiting while every core of the tree accepts its responses and memory
+answers within the response bound's M. These waits are derived from the
+RTL and have not been measured one by one.
 
 .. list-table::
    :header-rows: 1
