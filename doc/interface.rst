@@ -565,27 +565,27 @@ Take effect
    A fence that the fence unit takes in cycle t (a core fence at its
    handshake) takes effect at the closing edge of cycle t + 2, unless it is
    parked there. The rules below on translations in flight, fills and held
-   responses refer to that edge for every form. A context fence (one with
-   rs1 x0, and every hfence.gvma) is seen by every translation handshaken on
-   any core of the instance in cycle t + 2 or later. A translation handshaken before t + 2
-   may be answered with the old or the new translation, and the choice is
-   free. The fence is answered once it has completed, which for an
+   responses refer to that edge for every form. A context fence (one with rs1
+   x0, and every hfence.gvma) is seen by every translation handshaken on any
+   core of the instance in cycle t + 2 or later. A translation handshaken
+   before t + 2 may be answered with the old or the new translation, and the
+   choice is free. The fence is answered once it has completed, which for an
    hfence.gvma with an address includes the removal of the G-stage page. An
    address fence removes its page from the SRAM arrays by probes that start
-   in t + 3, so it is seen by every translation handshaken after its
-   response has been accepted, and an earlier one may see either. An apply
-   of a broadcast fence from another instance takes effect in the same way,
-   two cycles after the fence unit takes it from its link buffer. That cycle
-   is not shown at the ports. A translation of that instance handshaken
-   after the fence's response has been accepted at its origin sees the
-   fence, and one handshaken earlier may see either.
+   in t + 3, so it is seen by every translation handshaken after its response
+   has been accepted, and an earlier one may see either. An apply of a
+   broadcast fence from another instance takes effect in the same way, two
+   cycles after the fence unit takes it from its link buffer. That cycle is
+   not shown at the ports. A translation of that instance handshaken after
+   the fence's response has been accepted at its origin sees the fence, and
+   one handshaken earlier may see either.
 
    A fence that would advance an epoch onto its floor is parked and retried
    16 cycles later, and again until the scrubber has swept. It takes effect
-   at the closing edge of the second cycle after the retry that is taken,
-   and fences on other contexts go on meanwhile. A park is not shown at the ports either, so a
-   checker that cannot rule one out must accept either answer for a
-   translation handshaken before the fence's response is accepted.
+   at the closing edge of the second cycle after the retry that is taken, and
+   fences on other contexts go on meanwhile. A park is not shown at the ports
+   either, so a checker that cannot rule one out must accept either answer
+   for a translation handshaken before the fence's response is accepted.
 
 Fences that reach a translation in flight
    A fence reaches a translation that is outstanding when the fence takes
@@ -833,10 +833,10 @@ order.
      - Both take effect, each by the rule of its own form. A fence advances
        an epoch only when the L2 or the G-TLB has accepted a fill carrying
        the epoch's current value since its last advance, and otherwise kills
-       without advancing. A fill accepted in cycle t + 2 of a fence does not
-       count for that fence. It counts for the next fence when that fence
-       left the epoch, and whether it counts when that fence advanced the
-       epoch is free. An advance cannot be seen at the ports, except that it
+       without advancing. A fill accepted in cycle t + 2 of the first fence
+       does not count for the first fence. It counts for the second when
+       the first left the epoch. When the first advanced the epoch, whether
+       it counts for the second is free. An advance cannot be seen at the ports, except that it
        brings the epoch nearer its floor and so nearer a park.
    * - A broadcast apply and a local fence in one instance
      - The apply waits in the link buffer and competes with the cores in the
