@@ -642,10 +642,10 @@ Fills
    before the fence when its AR handshake falls in cycle t + 2 or earlier. A
    walk that is covered by a fence while it runs is restarted from its root.
    A walk covered after its last read answers its requests, and no array
-   writes its fills after cycle t + 2. A fill that the L2 or the G-TLB
-   accepts in cycle t + 2 itself is dropped as well, whether or not the
-   fence advances an epoch. Fills written before are removed by the fence,
-   as every entry written before the fence is.
+   writes its fills after cycle t + 2. This holds also for a fill that the
+   L2 or the G-TLB accepts in cycle t + 2 itself, whether or not the fence
+   advances an epoch. Fills written before are removed by the fence, as
+   every entry written before the fence is.
 
 Old answers after retirement
    The response of a fence becomes valid only after every response that the
