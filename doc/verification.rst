@@ -1,100 +1,129 @@
 Verification plan
 =================
 
-The block is verified at the top level against one transaction-level
-reference model, written in C from the interface specification and reached
-over DPI. The model builds the page tables, owns the memory image that the
-testbench's AXI slave serves, computes two-stage translations with their
-faults, and keeps table versions so that a response can be checked against
-every version current while its request was in flight. The units with the
-hardest control (the walker with its PTE checks, the walk scheduler, the
-context tables, the walk caches) also have testbenches of their own, each
-with a behavioural model written from the rules of its interface. The fence
-protocol is model-checked with rumur (see the fence models document).
+The block is verified against one transaction-level reference model, written
+in C from the interface specification and reached over DPI. The model builds
+the page tables, owns the memory image that the testbench's AXI slave serves,
+computes two-stage translations with their faults, and keeps table versions,
+so a response can be checked against every version that was current while its
+request was in flight. The units with the hardest control also have
+testbenches of their own, each with a behavioural model written from the
+rules of its interface. The fence protocol is model-checked with rumur (see
+the fence models document), and the library and four control units are
+proved with SymbiYosys.
 
-Every test runs on a fixed seed from random initial register state
-(``--x-initial unique`` and ``+verilator+rand+reset+2``), with every
-assertion enabled and a cycle watchdog, under ``make test``.
+Every test runs under ``make test`` on a fixed seed, from random initial
+register state (``--x-initial unique`` and ``+verilator+rand+reset+2``), with
+every assertion enabled and a cycle watchdog. The seeds and plusargs of each
+run are those of the ``tests`` file of its folder.
 
 Top-level testbench
 -------------------
 
-The testbench drives eight core agents with random request rates, random
-response backpressure and out-of-order matching by id, and an AXI read slave
-with random latency, random AR and R backpressure and SLVERR and DECERR taken
-from the model's error map. The scoreboard checks every response field
-against the model and that every request is answered exactly once within the
-bound of the interface specification.
+The testbench in ``dv/tb`` drives eight core agents with random request
+rates, random response backpressure and out-of-order matching by id, and an
+AXI read slave with random latency, random AR and R backpressure, and SLVERR
+and DECERR taken from the model's error map. The scoreboard checks every
+response field against the model, and that every request is answered exactly
+once within the response bound of the interface specification.
 
-The env also checks the port rules of the interface in every cycle of every
-test. Three time units before it samples, it inverts the ready inputs
-(``core_resp_ready_i`` and ``axi_ar_ready_i``) for one unit. No response or
-AR valid may change, and neither may the ready of an offered request. In the
-next unit every idle core offers an identity translation, and the ready of
-every offered translation must not change. The inputs are restored before
-the sample, so no clock edge sees them, but ``make coverage`` counts the
-combinational logic that they evaluate. The env further requires the
-following:
+Port checks
+~~~~~~~~~~~
 
-* At most one fence is handshaken per cycle in an instance.
-* A waiting fence with rs1 x0 and without ``broadcast`` sees at most nine
-  fences of other cores handshaken before its own. Every admission condition
-  of such a fence also holds for any other core fence, so it is eligible in
-  every cycle in which another is taken.
-* Every ready output is low in the first cycle after reset.
-* An identity request, or one that fails the address checks, handshaken
-  alone while no other request is outstanding has its response valid at most
-  2 cycles later. This check is off in ``dv/tree``, where applies from
-  other instances can keep an instance busy. l1_hit_rate and l1_hit_global
-  require the same latency of every L1 hit in their measuring windows.
-* The response bound holds in every cycle for every outstanding request. A
-  cycle in which any core holds a response back is left out once, however
-  many cores hold one.
+The env checks the following in every cycle of every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule
+   * - Combinational paths
+     - Three time units before the sample, ``core_resp_ready_i`` and
+       ``axi_ar_ready_i`` are inverted for one unit, and no response or AR
+       valid and no ready of an offered request may change. In the next unit
+       every idle core offers an identity translation, and the ready of every
+       offered translation must not change. The inputs are restored before
+       the sample, so no clock edge sees them, but ``make coverage`` counts
+       the logic that they evaluate.
+   * - One fence per cycle
+     - At most one fence is handshaken per cycle in an instance.
+   * - Context fence admission
+     - A waiting fence with rs1 x0 and without ``broadcast`` sees at most
+       nine fences of other cores handshaken before its own, because every
+       admission condition of such a fence also holds for any other core
+       fence.
+   * - Ready after reset
+     - Every ready output is low in the first cycle after reset.
+   * - Short answers
+     - An identity request, or one that fails the address checks,
+       handshaken alone while no other request is outstanding, has its
+       response valid at most 2 cycles later. The check is off in
+       ``dv/tree``, where applies from other instances can keep an instance
+       busy. l1_hit_rate and l1_hit_global require the same latency of every
+       L1 hit in their measuring windows.
+   * - Response bound
+     - Holds in every cycle for every outstanding request. A cycle in which
+       any core holds a response back is left out once, however many cores
+       hold one.
 
 The assertions on known outputs (``core_resp_known``, ``axi_ar_known`` and
 ``link_known``) use ``$isunknown``, which Verilator folds to zero because it
-simulates two states, so they cannot fail in ``dv/tb`` or ``dv/tree``. Known
+simulates two states. They cannot fail in ``dv/tb`` or ``dv/tree``, and known
 outputs are checked only by the reset check of ``make gate`` in Icarus.
 
-The model also tracks fences. Every table change made after the tables are
-sealed is recorded with the fences that cover it, and each fence enters the
-model at its request handshake with its instance, and again when its
-response is accepted. A translation is checked against the newest tables
-first. When that differs, the check tries older table versions, but every
-change that a fence binds on that request stays applied. When no version
-matches, it tries every mix of the free changes at the entries that the walk
-reads, because each entry may show its old or new value until a fence binds
-its change. A walk can then use a new VS leaf together with a cached G-stage
-translation whose earlier change is still free. A context fence
-(rs1 x0, or any hfence.gvma) binds the requests of its own instance
-handshaken two or more cycles after it. A context fence that dkt_ctx reports
-blocked two cycles after its handshake is parked instead, and it binds only
-from its answer until its retry is seen, which is an applied status
-(``fence_status_valid_o`` without ``fence_blocked_o``) two cycles after a
-cycle with no core fence handshake. From that status cycle on the retry
-binds every parked fence of the instance, provided they all carry the same
-operands and no broadcast fence of another instance is open, because the
-status does not say which park entry or tree apply it belongs to. Otherwise
-the parked fences keep binding from their answers. Every fence binds each response
-accepted in or after the cycle in which the fence's own response is
-accepted, which also covers address fences and the rule on old answers
-after retirement. A response that matches only a version that a bound fence
-replaced is reported as a stale translation. Fence responses are sampled
-ahead of translation responses of the same cycle.
+Fences in the model
+~~~~~~~~~~~~~~~~~~~
 
-A fence covers a change when the change lies in its scope: hfence.vvma and
-sfence.vma cover the VS or host tables of their context, and hfence.gvma
-covers the G-stage tables of its VMID and, because every combined
-translation of the VMID dies, the VS leaf entries of that VMID as well. An
-address form covers only leaf entries whose page holds the fenced address,
-so the tests change non-leaf entries under context fences only.
+Every table change made after the tables are sealed is recorded with the
+fences that cover it. A fence enters the model at its request handshake,
+with its instance, and again when its response is accepted. A translation is
+checked against the newest tables first, then against older versions in
+which every change that a fence binds on that request stays applied. When no
+version matches, the check tries every mix of the free changes at the
+entries that the walk reads, because each entry may show its old or new
+value until a fence binds its change. A walk can therefore use a new VS leaf
+together with a cached G-stage translation whose older change is still free.
+A response that matches only a version that a bound fence replaced is
+reported as a stale translation. Fence responses are sampled ahead of the
+translation responses of the same cycle.
 
-The fill invariant is checked at the ports and where the arrays are written
-(see Array writes below). After a fence covering a changed page has been
-answered, the next access must see the new tables, and the directed fence
-tests also require that it reads its leaf from memory, so an entry filled
-from a walk that started before the fence is found whether or not the tables
-changed.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Fence
+     - Binds
+   * - Context fence (rs1 x0, or any hfence.gvma)
+     - Requests of its own instance handshaken two or more cycles after it.
+   * - Parked context fence (reported blocked by dkt_ctx two cycles after
+       its handshake)
+     - Requests handshaken from its retry, otherwise from its answer. The
+       retry is an applied status (``fence_status_valid_o`` without
+       ``fence_blocked_o``) two cycles after a cycle with no core fence
+       handshake. It binds every parked fence of the instance only when they
+       all carry the same operands and no broadcast fence of another instance
+       is open, because the status does not say which park entry or tree
+       apply it belongs to.
+   * - Every fence, address fences included
+     - Every response accepted in or after the cycle in which its own
+       response is accepted. This also covers the rule on old answers after
+       retirement.
+
+A fence covers a change in its scope. hfence.vvma and sfence.vma cover the
+VS or host tables of their context. hfence.gvma covers the G-stage tables of
+its VMID and also the VS leaf entries of that VMID, because every combined
+translation of the VMID dies. An address form covers only leaf entries whose
+page holds the fenced address, so the tests change non-leaf entries under
+context fences only.
+
+After a fence covering a changed page has been answered, the next access
+must see the new tables. The directed fence tests also require that it reads
+its leaf from memory, so an entry filled from a walk that started before the
+fence is found whether or not the tables changed.
+
+Tests
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -103,8 +132,8 @@ changed.
    * - Test
      - Stimulus and check
    * - model
-     - The model's own self-test, with translations worked by hand from the
-       specification, including the cold-walk read counts.
+     - The model's self-test against translations worked by hand from the
+       specification, cold-walk read counts included.
    * - smoke
      - One core, one translation of each mode.
    * - modes
@@ -113,85 +142,109 @@ changed.
        each stage.
    * - corners
      - About 85 directed cases: a G-stage fault on the implicit read of a VS
-       PTE, a VS 1G leaf over G 4K pages giving a 4K combined entry, W without
-       R, misaligned superpages, reserved PBMT, G leaves without U, GPAs
-       beyond the x4 range, A clear, D clear on a store, SUM, MXR and HLVX.
+       PTE, a VS 1G leaf over G 4K pages giving a 4K combined entry, W
+       without R, misaligned superpages, reserved PBMT, G leaves without U,
+       GPAs beyond the x4 range, A clear, D clear on a store, SUM, MXR and
+       HLVX.
    * - merge
      - Misses with different access types to one page from several cores.
    * - same_page
      - Four to eight misses to one cold page on consecutive cycles from one
        core, in eight contexts (nested, single-stage, superpage leaves over
-       smaller G leaves), each made current first by a walk that faults at
-       an empty root entry and so fills nothing. A monitor on the L1-to-L2 lookup port counts exactly
-       one L2 lookup, the AXI slave counts the reads of the model's one cold
-       walk, and the same burst again is answered at L1-hit latency with no
-       lookup and no read.
+       smaller G leaves). Each context is made current first by a walk that
+       faults at an empty root entry and fills nothing. A monitor on the
+       L1-to-L2 lookup port requires exactly one L2 lookup, the AXI slave the
+       reads of the model's one cold walk, and the same burst again must be
+       answered at L1-hit latency with no lookup and no read.
    * - asid_zero
-     - Two pairs of VS page tables under one VMID, every table with ASID 0 and
-       its own root, map the same addresses to different guest pages (a few
-       only in one table). Core pairs send one address in both tables in the
-       same cycle, cold and then warm with backpressure, so every slice
-       switches between the tables. The model gives each table's own answer.
+     - Two pairs of VS page tables under one VMID, every table with ASID 0
+       and its own root, map the same addresses to different guest pages.
+       Core pairs send one address in both tables in the same cycle, cold and
+       then warm with backpressure, so every slice switches between the
+       tables. Each table must get its own answer.
    * - epoch_wrap
-     - One VMID is fenced (hfence.vvma x0, x0 and, one in four,
-       hfence.gvma x0, vmid) each time one of its walks has refilled, while
-       every core keeps the L2 banks busy with lookups beyond its L1, cold
-       walks and lookups of the fenced VM. A monitor on the context-table
-       ports counts epoch steps. The test runs until the VMID's VS epoch has
-       wrapped four times, and every response and fence is answered within
-       the response bound.
+     - One VMID is fenced with hfence.vvma x0, x0 each time one of its walks
+       has refilled, while every core keeps the L2 banks busy with lookups
+       beyond its L1, cold walks and lookups of the fenced VM. On seed 2 one
+       fence in four is hfence.gvma x0, vmid (seed 1 runs with
+       ``+gvma_percent=0``). A monitor on the context-table ports counts
+       epoch steps. The test runs until the VS epoch has wrapped four times,
+       with every response and fence answered within the response bound.
    * - reset
-     - Reset asserted in mid-traffic, four times, then a request offered on
+     - Reset asserted in mid-traffic four times, then a request offered on
        every core in the first cycle after reset ends. Ready must stay low in
        that cycle, and the request must be answered.
    * - reset_walks
-     - The same on a walk-heavy mix (cold pages only, memory latency 8 to 40
-       cycles), with reset asserted while at least eight reads are
-       outstanding, eight times.
+     - The same on cold pages only with memory latency 8 to 40 cycles,
+       reset asserted eight times while at least eight reads are outstanding.
    * - random
-     - 200,000 requests (20,000 on a second seed) with 5% malformed PTEs and
-       1% AXI error responses, in the mix given below. The test prints the
-       measured outcome mix. Seed 23 runs 20,000 requests with 5% of the
-       page-table addresses answering with an error.
+     - Random translations with malformed PTEs and AXI errors (see Random
+       traffic).
    * - l1_hit_rate
-     - Lookups per cycle at L1 hit on eight cores, also with V alternating on
-       every request of all eight cores.
+     - Lookups per cycle at L1 hit on eight cores, also with V alternating
+       on every request.
+   * - l1_hit_global
+     - As l1_hit_rate with V alternating, with every leaf global in both the
+       host and the guest context of each slice. 8 lookups per cycle are
+       required.
    * - l2_hit_latency
      - L1-miss, L2-hit latency for each page size, with all native sizes
        present at addresses whose naive bank bits collide.
    * - walk_reads
      - Reads of cold walks, counted by the model from the tables: Sv48 over
        Sv48x4 4K (24), Sv39 over Sv39x4 4K, VS 2M over G 4K, VS 1G over G 2M,
-       VS 512G over G 1G, VS 4K over G 1G, VS 64K over G 64K, and single-stage
-       Sv48 4K and Sv39 2M. For every nested case but the 512G leaf, a warm
-       walk to another leaf of the same leaf table on the same guest page
-       makes exactly one read.
-
+       VS 512G over G 1G, VS 4K over G 1G, VS 64K over G 64K, and
+       single-stage Sv48 4K and Sv39 2M. For every nested case but the 512G
+       leaf, a warm walk to another leaf of the same leaf table on the same
+       guest page must make exactly one read.
+   * - l1_replace_virt
+     - Four slices are filled with 64 host pages each, one walk at a time.
+       The same addresses, mapped in a guest context to other pages and held
+       in the L2, are then translated with V set, twelve requests of each
+       page in a row, so that each L2-hit refill replaces the host entry of
+       the address being looked up. Every answer must be the guest
+       translation.
+   * - global_bare
+     - Sixteen global 4K VS leaves of an Sv39 context over Sv48x4, whose
+       addresses are also guest-physical pages of the same VMID. Each page is
+       translated in the Sv39 context, which fills the slice and the L2 with
+       the global entry, then in the VMID's VS-bare context on the same core
+       and on another core. The VS-bare requests must get the G-stage
+       translation of the address.
    * - fence_take_effect
      - Every fence form (each hfence.gvma and hfence.vvma form, sfence.vma
        with V set and clear, broadcast forms) after a leaf change, with
        lookups of the page on seven cores handshaken in every cycle around
-       the fence. Prints the take-effect cycle of each form and fails a
-       context fence whose lookups at t+2 or later see the old leaf.
+       the fence. A context fence fails when a lookup at t+2 or later sees
+       the old leaf. The take-effect cycle of each form is printed.
    * - fence_sweep
      - An address fence and a context fence handshaken in every cycle of an
-       L2-hit refill and around the last read of a walk, then the next access
-       must read the leaf from memory and see the new tables. The L2-hit
-       passes use a page walked by another core 20 cycles before, and an
-       unfenced pass of each form must hit. A fence handshaken before the
-       hit has reached the core may remove the page first, and that access
-       then walks, which the interface allows. From 8 cycles after the
-       request (the L2-hit limit) the access must hit, and each form must
-       have a pass that hits with its fence handshaken before the answer.
+       L2-hit refill and around the last read of a walk. The next access must
+       read the leaf from memory and see the new tables. The L2-hit passes
+       use a page walked by another core 20 cycles before, and an unfenced
+       pass of each form must hit. A fence handshaken before the hit has
+       reached the core may remove the page first, and that access then
+       walks, which the interface allows. From 8 cycles after the request
+       (the L2-hit limit) the access must hit, and each form must have a pass
+       that hits with its fence handshaken before the answer.
    * - fence_burst
      - 512 hfence.gvma gpa on one VMID, each after a fill that sets the used
        bit, with hfence.gvma vmid on another VMID every eighth fence and L2
-       lookups on every core throughout. Prints the largest take-effect and
-       answer time of each VMID's fences.
+       lookups on every core throughout. The largest take-effect and answer
+       time of each VMID's fences are printed.
    * - fence_all_cores
      - All eight cores send a context fence on their own VMID in the same
        cycle, followed by lookups. Each fence is measured from its own
        handshake.
+   * - fence_x0_all_cores
+     - All eight cores, each with its own VM and host context, send a fence
+       with x0 as rs1 or rs2 in the same cycle with four lookups of the
+       changed page behind it. First all cores send the same form, for 14
+       forms (hfence.gvma and hfence.vvma with x0, sfence.vma with V set and
+       clear, two broadcast forms), then every core a different form.
+       Context forms must take effect from t+2 of their own handshake, and
+       the model binds each change from the first fence that covers it,
+       whichever core sent it.
    * - fence_split
      - VS 2M and VS 1G leaves over G 4K pages, fenced at the base and at an
        inner page while a walker is on another inner page. Every filled page
@@ -209,178 +262,161 @@ changed.
        a walk reads it.
    * - fence_stream
      - A continuous address-fence stream on pages of one 2M region while
-       seven cores look up other pages of that region in the L2. Prints the
-       worst lookup latency and fails one past the response bound.
+       seven cores look up other pages of that region in the L2. A lookup
+       past the response bound fails, and the worst latency is printed.
    * - fence_region
-     - A stream of address fences from core 0 (hfence.vvma and sfence.vma,
-       with and without ASID) while cores 1 to 7 look up the 4K pages of one
-       2M region of each context once each, half of them L2 hits and half
-       walks. The fenced pages lie in another 1 GiB region of the
-       Sv39-over-Sv39x4 guest and the host Sv39 context, and in another
-       512 GiB region of the Sv48-over-Sv48x4 guest. Fails when a core makes more L2 lookups than translations,
-       when the relookup unit counts a relookup or raises the restart hold,
-       or when fewer than 200 fences take effect while a lookup of their
-       context is outstanding.
+     - Address fences from core 0 (hfence.vvma and sfence.vma, with and
+       without ASID) while cores 1 to 7 look up each 4K page of one 2M region
+       of each context once, half of them L2 hits and half walks. The fenced
+       pages lie in another 1 GiB region of the Sv39-over-Sv39x4 guest and of
+       the host Sv39 context, and in another 512 GiB region of the
+       Sv48-over-Sv48x4 guest. The test fails when a core makes more L2
+       lookups than translations, when the relookup unit counts a relookup or
+       raises the restart hold, or when fewer than 200 fences take effect
+       while a lookup of their context is outstanding.
    * - fence_random
-     - Random traffic over a world that the model builds itself (the host in
-       bare, Sv39 and Sv48 and eight VMs, 40 mappings per space and 4 pages
-       per mapping, 5% malformed entries, 1% error responses), with fences of
+     - Random traffic over a world that the model builds (the host in bare,
+       Sv39 and Sv48 and eight VMs, 40 mappings per space and 4 pages per
+       mapping, 5% malformed entries, 1% error responses), with fences of
        every form and broadcast bit on every core, and a leaf change (VS,
-       host or G) every 40 requests, each followed by a fence that covers it
-       before the next change. 20,000 requests on two seeds and 100,000 on a
-       third. Seed 32 runs 5,000 requests with a fence in 25% of them and a
-       leaf change every 8 requests.
-   * - fence_stall
-     - Sixteen local fence forms (every hfence.gvma and hfence.vvma operand
-       form, sfence.vma with V set and clear, and two broadcast forms), each
-       on its own page after a change of the leaf that the form orders. Each
-       form is fenced once with the block idle. It is fenced again while
-       core 2 holds an old L1-hit response of the page and core 3 one that
-       the form does not cover, for 300 cycles or, for every fourth form,
-       until the fence's response bound has passed, while cores 4 to 6 look
-       the page up and core 7 fences another VM. Then the fencing core holds
-       its own port for 400 cycles with nothing ahead of its fence, and four
-       forms are held past the bound behind a covered response of the
-       fencing core. Last, every core toggles its ready in every cycle while
-       seven cores look the page up around the fence, and a context form
-       must take effect by t+2.
-   * - fence_stall_random
-     - The traffic, fences and leaf changes of fence_random (20,000
-       requests) in phases of 500 to 4,000 cycles. In each phase up to three
-       cores hold their responses back, at a ready rate of 5% to 60%,
-       toggling in every cycle, in low stretches of 50 to 1,500 cycles with
-       up to 200 ready cycles between, or, in 5% of choices, past the
-       response bound. Seeds 1 and 2.
-   * - bank_storm
-     - Every core works on the even 4K pages of one 2M region in eight contexts
-       (two host, five guest over Sv48x4 or Sv39x4 with one of them VS-bare,
-       and one guest with a bare G stage), so lookups, walk fills and fence
-       probes all meet in one L2 bank. No leaf is global. The G leaves are 4K,
-       2M or 1G, 3% of entries are malformed and 0.5% of entry addresses answer
-       with an error. 4% of requests are random fences of every form, 20% of
-       them broadcast, and address fences mostly name a page that a core has
-       just asked for. Every 60 requests a VS, host or G leaf changes with a
-       fence that covers it. Rates change every 256 to 2,048 cycles: a quarter
-       of the periods offer a request on every core in every cycle, and about a
-       third of the cores accept responses in only 5% to 30% of cycles. Memory
-       answers each read in 1 to 24 cycles. Reset is asserted in mid-traffic
-       three times (eight on seed 4, none on seed 2), with a request offered on
-       every core through the reset and in the first cycle after it, and a
-       covering fence lost in a reset is sent again. Every request must be
-       answered once unless a reset dropped it. 30,000 requests, 40,000 on
-       seed 2.
-   * - global_bare
-     - Sixteen global 4K VS leaves of an Sv39 context over Sv48x4, whose
-       addresses are also mapped as guest-physical pages of the same VMID.
-       Each page is translated in the Sv39 context, which fills the slice and
-       the L2 with the global entry, then in the VMID's VS-bare context on the
-       same core and on another core. The VS-bare requests must get the
-       G-stage translation of the address.
+       host or G) every 40 requests, each covered by a fence before the next
+       change. 20,000 requests on seeds 1 and 2 and 100,000 on seed 3. Seed
+       32 runs 5,000 requests with a fence in 25% of them and a leaf change
+       every 8 requests.
    * - fence_fill_race
      - Sixteen fence forms (every hfence.gvma and hfence.vvma operand form,
        sfence.vma in two forms with V set and four with V clear, and two
-       broadcast forms), each handshaken in every cycle from 2 cycles before the walk
-       reads the changed leaf to 32 cycles after the walk is answered, which
-       covers the last reads, the answer and the fills. hfence.gvma changes
-       the G leaf, every other form the VS or host leaf. The leaf changes
-       once the walker has read it, or just before the fence when the fence
-       comes first. Each pass starts with the form itself, so a context form
-       leaves the walk's own fill as the only one carrying the current epoch,
-       and every form is swept once more with a neighbour page looked up
-       first. For the context forms that neighbour walks, which sets the used
-       bit and warms the walk caches, so the second sweep reads only the
-       leaves. The address forms leave the neighbour in the L2, so its lookup
-       does not walk and their second sweep repeats the cold walk.
-       An unfenced pass must find the page in the L2 for a lookup
-       handshaken 24 cycles after the answer. The next access on the walking
-       core must read the changed leaf, unless a walk read it two or more
-       cycles after the fence, and must see the new tables. Eight runs take
-       two forms each.
-   * - fence_x0_all_cores
-     - All eight cores, each with its own VM and host context, send a fence
-       with x0 as rs1 or rs2 in the same cycle with four lookups of the
-       changed page behind it: first all cores the same form, for 14 forms
-       (hfence.gvma and hfence.vvma with x0, sfence.vma with V set and clear,
-       and two broadcast forms), then every core a different form. Context
-       forms must take effect from t+2 of their own handshake, and the model
-       binds each change from the first fence that covers it, whichever core
-       sent it.
+       broadcast forms), each handshaken in every cycle from 2 cycles before
+       the walk reads the changed leaf to 32 cycles after the walk is
+       answered. hfence.gvma changes the G leaf, every other form the VS or
+       host leaf. The leaf changes once the walker has read it, or just
+       before the fence when the fence comes first. Each pass starts with the
+       form itself, so a context form leaves the walk's own fill as the only
+       one carrying the current epoch. Every form is swept once more with a
+       neighbour page looked up first. For context forms that lookup walks,
+       which sets the used bit and warms the walk caches, and for address
+       forms it hits in the L2, so the second sweep repeats the cold walk. An
+       unfenced pass must find the page in the L2 for a lookup handshaken 24
+       cycles after the answer. The next access on the walking core must read
+       the changed leaf, unless a walk read it two or more cycles after the
+       fence, and must see the new tables. Seeds 1 to 8 take two forms each.
+   * - fence_fill_wait
+     - Four cores keep the walked page's 4K bank busy with L2 hits of another
+       VM (pages of the same 2M region that share VA bits 16 and 12). On seed
+       2 a fifth core adds address fences of a third VM on those pages, whose
+       probes go ahead of fills. A fence of the walked VM (hfence.gvma x0 and
+       gpa with a VMID, hfence.vvma x0 and va, each with and without an ASID)
+       follows a clean-up by the same form, so the context epoch it names is
+       unused. It is handshaken in every cycle from 8 cycles before the
+       walk's leaf read to 40 cycles after its answer, after a change of the
+       leaf. The page is then translated on the walking core and on a core
+       that never held it, and both must see the new leaf.
+   * - fence_walk_end
+     - hfence.vvma va, asid handshaken in every cycle from 4 cycles before
+       the last read of a walk to 40 cycles after it, after a change of the
+       walked leaf. The leaf is a 4K leaf fenced at the walked page, or a VS
+       2M leaf over G-stage 4K pages fenced at another page of the leaf. The
+       walked page is then translated on the walking core and on a core that
+       never held it, and both must see the new leaf.
+   * - fence_inner_page
+     - A combined entry smaller than its VS leaf (VS 2M, 1G and 512G leaves
+       over G-stage 4K, 64K and 1G pages, Sv39 and Sv48, and a host Sv48 512G
+       leaf) is filled into one core's L1 and into the L2. The leaf changes,
+       and an address fence from that core names another combined page of the
+       same leaf, at five places in the leaf, in six guest forms (hfence.vvma
+       and sfence.vma with V set, hfence.vvma with V clear, each with and
+       without an ASID) or the two host forms. The page is then translated on
+       the fencing core and on a core that never held it, and both must see
+       the new leaf. The same check follows a fence handshaken in every cycle
+       from 6 cycles before to 40 cycles after the answer of a walk with cold
+       walk caches, alone and with cold walks of six other VMs ending just
+       ahead of it, so that its commit waits behind theirs.
+   * - fence_probe_guard
+     - The page's old translation is held in the L1 of one core and in the
+       L2, where a lookup from another core must hit it, and its VS leaf then
+       changes. Five cores send host lookups to the page's bank, so that aged
+       lookups take every other bank cycle, and a sixth streams address
+       fences of another VM on the same pages, so that the probe queue stays
+       as full as ``probe_ready`` lets it be. An hfence.vvma for the page is
+       then offered. The fencing core looks the page up in the cycle after
+       its handshake, and a cold core offers a lookup from 12 cycles before to
+       7 cycles after the fence offer, over 160 passes that start the fence
+       one cycle later each time. A monitor on each L2 bank follows the probe
+       ring and counts lookups of the page that the bank grants before taking
+       a covering probe while an entry of the page that hit there has not
+       been removed. Such a lookup handshaken at dkt_l2 after the probe was
+       issued must miss. At least one such miss is required, and in the 4K
+       run at least one of a lookup made after the probe was issued
+       (``fence_probe_guard_bank_guarded_before`` and ``_after``). A monitor
+       on the ports of dkt_l2 flags a hit of the page for a lookup made after
+       its probe was issued while that probe is still queued. Once the fence
+       is answered, every core that held or looked up the page and a core
+       that never held it must see the new leaf. Seed 3 (``+superpage``) uses
+       a 4K page inside a 2M VS leaf over a 2M G leaf, so the guarded entry
+       is 2M, and the busy pages are 4K pages of other 2M regions whose
+       entries share the bank of the 2M entry.
    * - fence_reset
      - Cold walks on every core with reads outstanding, then a fence of every
        core (context, address and broadcast forms) over a changed leaf with
        lookups behind it. Reset is asserted inside cycle t+1 to t+12 of the
-       first fence handshake. Every core offers a fence and a translation from
-       the first cycle after reset (even cores the fence first). Ready must
-       stay low in that cycle, every request must be answered, and each
+       first fence handshake. Every core offers a fence and a translation
+       from the first cycle after reset (even cores the fence first). Ready
+       must stay low in that cycle, every request must be answered, and each
        translation must read its changed leaf and see the current tables.
-   * - fence_walk_end
-     - An address fence (hfence.vvma va, asid) handshaken in every cycle from
-       4 cycles before the last read of a walk to 40 cycles after it, after a
-       change of the walked leaf. The leaf is a 4K leaf fenced at the walked
-       page, or a VS 2M leaf over G-stage 4K pages fenced at another page of
-       the leaf. The walked page is then translated on the walking core and on
-       a core that never held it, and both must see the new leaf.
-   * - fence_inner_page
-     - A combined entry smaller than its VS leaf (VS 2M, 1G and 512G leaves
-       over G-stage 4K, 64K and 1G pages, Sv39 and Sv48, and a host Sv48
-       512G leaf) is filled into one core's L1 and into the L2. The leaf is
-       changed, and an address fence from that core names another combined
-       page of the same leaf, at five places in the leaf, in six guest forms
-       (hfence.vvma and sfence.vma with V set, hfence.vvma with V clear, each
-       with and without an ASID) or the two host forms. The page is then
-       translated on the fencing core and on a core that never held it, and
-       both must see the new leaf. The same check follows a fence handshaken
-       in every cycle from 6 cycles before to 40 cycles after the answer of a
-       walk whose walk caches were all cold, alone and with cold walks of six
-       other VMs ending just ahead of it, so that its commit waits behind
-       theirs.
-   * - fence_fill_wait
-     - Four cores keep the walked page's 4K bank busy with L2 hits of another
-       VM (pages of the same 2M region that share VA bits 16 and 12), and on
-       the second seed a fifth core adds address fences of a third VM on those
-       pages, whose probes go ahead of fills. A fence of the walked VM
-       (hfence.gvma x0 and gpa with a VMID, hfence.vvma x0 with and without an
-       ASID, hfence.vvma va with and without an ASID) follows a clean-up by
-       the same form, so a context epoch it names is unused, and is
-       handshaken in every cycle from 8 cycles before the walk's leaf read to
-       40 cycles after its answer, after a change of the leaf. The page is
-       then translated on the walking core and on a core that never held it,
-       and both must see the new leaf.
-   * - fence_probe_guard
-     - The fenced page's old translation is held in the L1 of one core and in
-       the L2, where a lookup from another core must hit it. Its VS leaf is
-       then changed. Five cores send host lookups to the page's bank, so that
-       aged lookups take every other bank cycle, and a sixth core streams
-       address fences of another VM on the same pages, so that the probe
-       queue stays as full as ``probe_ready`` lets it be. An hfence.vvma for
-       the page is then offered. The fencing core looks the page up in the
-       cycle after its fence handshake, and a cold core offers a lookup from
-       12 cycles before to 7 cycles after the fence offer, over 160 passes
-       that start the fence one cycle later each time. A monitor on each L2
-       bank follows the probe ring and the probes that the bank takes, and
-       counts lookups of the page that the bank grants before taking a
-       covering probe while an entry of the page that hit in that bank has not
-       been removed since. Such a lookup handshaken at dkt_l2 after the probe
-       was issued must miss. At least one such miss is required, and in the 4K
-       run at least one of a lookup made after the probe was issued
-       (``fence_probe_guard_bank_guarded_before`` and ``_after``). The monitor on the ports of dkt_l2 flags a hit of the
-       page for a lookup made after its probe was issued while that probe is
-       still queued. Once the fence is answered, the fencing, looking-up and
-       warming cores and a core that never held the page must see the new
-       leaf. With ``+superpage`` the page is a 4K page inside a 2M VS leaf
-       over a 2M G leaf, so the guarded entry is 2M and the probe is of a 4K
-       page inside it, and the busy pages are 4K pages of other 2M regions
-       whose entries share the bank of the 2M entry.
-   * - l1_hit_global
-     - Lookups per cycle at L1 hit as in l1_hit_rate with V alternating, with
-       every leaf global in both the host and the guest context of each
-       slice. 8 required.
-   * - l1_replace_virt
-     - Four slices are filled with 64 host pages each, one walk at a time.
-       The same addresses, mapped in a guest context to other pages and held
-       in the L2, are then translated with V set, twelve requests of each page
-       in a row, so that each L2-hit refill replaces the host entry of the
-       address being looked up. Every answer must be the guest translation.
+   * - fence_stall
+     - Sixteen local fence forms (every hfence.gvma and hfence.vvma operand
+       form, sfence.vma with V set and clear, and two broadcast forms), each
+       on its own page after a change of the leaf that the form orders. Each
+       form is fenced once with the block idle. It is fenced again while core
+       2 holds an old L1-hit response of the page and core 3 one that the form
+       does not cover, for 300 cycles or, for every fourth form, until the
+       fence's response bound has passed, while cores 4 to 6 look the page up
+       and core 7 fences another VM. Then the fencing core holds its own port
+       for 400 cycles with nothing ahead of its fence, and four forms are held
+       past the bound behind a covered response of the fencing core. Last,
+       every core toggles its ready in every cycle while seven cores look the
+       page up around the fence, and a context form must take effect by t+2.
+       See Held responses.
+   * - fence_stall_random
+     - The traffic, fences and leaf changes of fence_random (20,000
+       requests) in phases of 500 to 4,000 cycles. In each phase up to three
+       cores hold their responses back, at a ready rate of 5% to 60%,
+       toggling in every cycle, in low stretches of 50 to 1,500 cycles with up
+       to 200 ready cycles between, or, in 5% of choices, past the response
+       bound.
+   * - bank_storm
+     - Every core works on the even 4K pages of one 2M region in eight
+       contexts (two host, five guest over Sv48x4 or Sv39x4 with one of them
+       VS-bare, and one guest with a bare G stage), so lookups, walk fills and
+       fence probes all meet in one L2 bank. No leaf is global. The G leaves
+       are 4K, 2M or 1G, 3% of entries are malformed and 0.5% of entry
+       addresses answer with an error. 4% of requests are fences of every
+       form (12% on seed 3), 20% of them broadcast, and address fences mostly
+       name a page that a core has just asked for. Every 60 requests (20 on
+       seed 3) a VS, host or G leaf changes with a covering fence. Rates
+       change every 256 to 2,048 cycles. A quarter of the periods offer a
+       request on every core in every cycle, and about a third of the cores
+       accept responses in only 5% to 30% of cycles. Memory answers each read
+       in 1 to 24 cycles. Reset is asserted in mid-traffic three times (eight
+       on seed 4, none on seed 2), with a request offered on every core
+       through the reset and in the first cycle after it, and a covering
+       fence lost in a reset is sent again. Every request must be answered
+       once unless a reset dropped it. 30,000 requests, 40,000 on seed 2.
+   * - context_evict_stream
+     - Core 0 switches through 162 contexts over 72 VMIDs (72 guests with two
+       ASIDs each, Sv39 or Sv48 over Sv39x4 or Sv48x4, and 18 host address
+       spaces) and translates three pages in each, answered before it
+       switches again, so that once the tables are full every switch needs an
+       eviction. The first pass runs without fences. In the next two, cores 1
+       to 7 fence their own VMs without pause, with two fences queued on each
+       (sfence.vma with V set and rs1 x0, with and without an ASID,
+       hfence.vvma x0, x0, and sfence.vma with a VA and an ASID). Seeds 3 and
+       4 (``+gvma=1``) send hfence.gvma x0 and hfence.gvma gpa instead, each
+       naming one of the seven stream VMIDs. No fence covers a context of
+       core 0, so every translation must match the model within the response
+       bound, which does not grow. Memory answers in 2 to 6 cycles. The worst
+       latency of core 0 with and without the stream and the fences
+       handshaken per cycle are printed.
    * - meet_core_order
      - Core 0 asks for six pages whose leaves answer each access type
        differently, in the same order and with the same fields in six cold
@@ -388,301 +424,118 @@ changed.
        in another order in each pass. Core 0's answers must be the same in
        every pass.
    * - meet_id_reuse
-     - Cores 0 to 3 are driven by the test itself, which offers a new request
-       (an L1 hit, a walk or a fence) with the id of the response that the
-       core accepts in that cycle whenever one is on the port. At least 200
-       such requests must be taken in that same cycle, and a fence must be
-       on either side of at least one such offer.
+     - Cores 0 to 3 offer a new request (an L1 hit, a walk or a fence) with
+       the id of the response that the core accepts in that cycle. At least
+       200 such requests must be taken in that same cycle, and a fence must
+       be on either side of at least one such offer.
    * - meet_address_answer
      - Five address forms (hfence.vvma and sfence.vma with V set and clear,
        with and without an ASID) on a changed page held by every L1 and the
        L2. Cores 1 to 7 look the page up in every cycle until 6 cycles after
        the fence's response is accepted, and the fencing core once in the
-       cycle after. The fencing core holds the response back for 0, 3 and 25
-       cycles. Every lookup handshaken after the acceptance must see the
-       change, and one must be handshaken in the next cycle.
+       cycle after, which holds the response back for 0, 3 and 25 cycles.
+       Every lookup handshaken after the acceptance must see the change, and
+       one must be handshaken in the next cycle.
    * - meet_error_restart
-     - An SLVERR or DECERR on the VS leaf, the G leaf of the final address
-       or the VS level-2 entry of a cold nested walk. Three requests made in
-       one cycle must all get the access fault, and the next request must
-       read the entry again. Then the error is taken away just after the
-       failing read is issued on 30-cycle memory, and a covering fence
-       (hfence.vvma x0 with an ASID, hfence.vvma va, hfence.gvma gpa) is
-       handshaken in the next cycle. The walk must read the entry again and
-       translate.
+     - An SLVERR or DECERR on the VS leaf, the G leaf of the final address or
+       the VS level-2 entry of a cold nested walk. Three requests made in one
+       cycle must all get the access fault, and the next request must read
+       the entry again. Then the error is taken away just after the failing
+       read is issued on 30-cycle memory, and a covering fence (hfence.vvma
+       x0 with an ASID, hfence.vvma va, hfence.gvma gpa) is handshaken in the
+       next cycle. The walk must read the entry again and translate.
    * - meet_reset_empty
      - A 4K nested page, a 1G nested page and a host page are held by every
        L1, the L2, the 1G array and the walk caches. Their leaves change
-       without a fence, and reset is asserted while cold walks and an
-       address fence are in flight. Each page is then translated once, and
-       it must read its leaf, see the change and make exactly the reads of
-       the model's cold walk.
+       without a fence, and reset is asserted while cold walks and an address
+       fence are in flight. Each page is then translated once and must read
+       its leaf, see the change and make exactly the reads of the model's
+       cold walk.
    * - meet_context_evict
      - 72 VS-bare guests and 64 host address spaces, one page each, so that
-       the VMID and context tables overflow. Cores 0 to 5 ask for a
-       different space on every request while core 7 sends 16 context
-       fences on another VM (hfence.vvma x0 with and without an ASID,
-       hfence.gvma x0 with its VMID, sfence.vma x0, x0 with V set), each
-       after a change of its leaf, with lookups of that VM's page on core 6
-       from t-3 to t+8. Each fence must take effect by t+2, a lookup before
-       it must see the old leaf, and the VMID epochs must step more than
-       twice as often as the fences alone can make them.
-   * - context_evict_stream
-     - Core 0 switches through 162 contexts over 72 VMIDs (72 guests with
-       two ASIDs each, Sv39 or Sv48 over Sv39x4 or Sv48x4, and 18 host
-       address spaces) and translates three pages in each, answered before
-       it switches again, so that once the tables are full every switch
-       needs an eviction. The first pass runs without fences. In the next
-       two passes cores 1 to 7 fence their own VMs without pause, with two
-       fences queued on each (sfence.vma with V set and rs1 x0, with and
-       without an ASID, hfence.vvma x0, x0, and sfence.vma with a VA and an
-       ASID). With ``+gvma=1`` they send hfence.gvma x0 and hfence.gvma gpa
-       instead, each naming one of the seven stream VMIDs. No fence covers a
-       context of core 0, so every translation must match the model within
-       the response bound, which does not grow. A translation past the bound
-       stops the stream, and the test then reports whether it is answered.
-       Memory answers in 2 to 6 cycles. Prints the worst latency of core 0
-       with and without the stream and the fences handshaken per cycle.
+       the VMID and context tables overflow. Cores 0 to 5 ask for a different
+       space on every request while core 7 sends 16 context fences on another
+       VM (hfence.vvma x0 with and without an ASID, hfence.gvma x0 with its
+       VMID, sfence.vma x0, x0 with V set), each after a change of its leaf,
+       with lookups of that VM's page on core 6 from t-3 to t+8. Each fence
+       must take effect by t+2, a lookup before it must see the old leaf, and
+       the VMID epochs must step more than twice as often as the fences alone
+       can make them.
+   * - meet_fence_read
+     - A cold nested walk, and an hfence.gvma x0 of its VMID sent while the
+       walk's read is stalled on AR (``axi_ar_ready_i`` low), while the beat
+       of its first, second or third read is outstanding, and in the cycles
+       in which that beat arrives and the next read is formed. A read formed
+       in t+2 is still offered in t+3, because of the AR register after the
+       decide stage, so the first read offered after t+3 must be the walk's
+       first read again, under the same id.
+   * - meet_fill_set
+     - 256 random 4K pages and 32 1G pages of host Sv39 spaces are filled
+       from one core and looked up from another, where any memory read means
+       that a fill took a live entry while an invalid one was free. A second
+       round does the same after context fences have killed every entry of
+       the first, so the fills must take dead or swept entries.
    * - floor_park
      - Cores 0 to 2 send address fences of one VM (hfence.vvma with a VA and
        its ASID, up to 8 outstanding on each core) to 64 pages whose VA bits
-       16 and 12 are clear, so one 4K bank of the L2 takes a probe nearly
-       every cycle. The probes hold back every scrub set of that bank that
-       is not urgent and make every urgent one wait for its age. Core 7
-       sends hfence.vvma x0 with ASID 0 to a second VM, whose VS stage is
-       bare and whose G-stage leaves stay in the G-TLB, so its walks read no
-       memory. Two cycles after each such fence, cores 3 and 4 each look up
-       a page of that VM (VA bits 16 and 12 set, another bank), and the next
-       fence follows the first answer, so nearly every fence advances the
-       context epoch. Cores 5 and 6 measure context fences of a third VM
-       (hfence.vvma x0 with its ASID and hfence.gvma x0 with its VMID, in
-       turn) after a leaf change, as fence_burst does. Monitors on the ports
-       of dkt_ctx count context epoch steps, blocked fence statuses and
-       sweeps (``sweep_start_i`` to ``sweep_done_i``). The test stops once
-       two fences of the second VM have been parked and answered, or after
-       4,000 fences. It fails when no fence was parked, when a fence of the
-       third VM takes effect later than t+2, or when none of them is
-       handshaken and answered while a fence is parked. Memory answers in 1
-       or 2 cycles.
+       16 and 12 are clear, so one 4K bank takes a probe nearly every cycle.
+       The probes hold back every scrub set of that bank that is not urgent
+       and make every urgent one wait for its age. Core 7 sends hfence.vvma
+       x0 with ASID 0 to a second VM, whose VS stage is bare and whose
+       G-stage leaves stay in the G-TLB, so its walks read no memory. Two
+       cycles after each such fence, cores 3 and 4 each look up a page of
+       that VM in another bank, and the next fence follows the first answer,
+       so nearly every fence advances the context epoch. Cores 5 and 6
+       measure context fences of a third VM (hfence.vvma x0 with its ASID and
+       hfence.gvma x0 with its VMID, in turn) after a leaf change. Monitors
+       on the ports of dkt_ctx count epoch steps, blocked statuses and sweeps
+       (``sweep_start_i`` to ``sweep_done_i``). The test stops once two
+       fences of the second VM have been parked and answered, or after 4,000
+       fences, and fails when no fence was parked, when a fence of the third
+       VM takes effect later than t+2, or when none of them is handshaken and
+       answered while a fence is parked. Memory answers in 1 or 2 cycles.
    * - floor_note_park
      - The VMs, the address fence stream and the third VM's fences of
-       floor_park, with the fences of the second VM timed by a monitor of
-       the L2 fill notes at dkt_ctx. After two sweeps without such a fence,
-       a burst of about 600 follows. Each fence is handshaken as soon as a
-       note of the current context epoch has been seen after the status of
-       the fence before it, and cores 3 and 4 each look up a page of that VM
-       in its status cycle. Every eighth fence is followed at once by a
-       second one. A fence after a note must step the epoch by exactly one at
-       t+2, and a fence with no note since the last advance must leave it. A
-       note in the status cycle of an advancing fence decides nothing. The
-       test stops after 3,000 fences or two parked ones. It fails when no
-       fence was parked, when a parked fence is answered later than the
-       response bound, or when no fence of the third VM is handshaken and
-       answered while a fence is parked.
-
-Array writes
-------------
-
-Monitors bound into the array units report every write to a checker in C
-(``dv/tb/tb_arrays.c``), which compares it with the fences that the
-scoreboard has entered into the model at their handshake and answer. No
-array may hold a translation from a walk that started before a fence
-covering it took effect. Every violation prints an ``ERROR:`` line and counts
-as an error of the run. The same monitors are bound in ``dv/tb`` and
-``dv/tree`` and reach the checker only through DPI-C, never through
-hierarchical references or package variables, so they also work when dkt_top
-is verilated as a block of its own. Each monitor names itself by its
-hierarchical path, and the monitor bound into dkt_top gives the checker the
-instance id of its straps, so every write is checked against the fences of
-its own instance.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 34 48
-
-   * - Array
-     - Write seen at
-     - Live when
-   * - L1 entries
-     - ``fill_valid_i`` of dkt_l1_array
-     - always, because a slice refills only its current contexts with their
-       current epochs and clears the rest
-   * - L2 banks
-     - ``fill_valid_i`` of dkt_l2_bank with ``doomed`` clear
-     - the VS and context epochs of the fill equal the current ones
-   * - 1G array
-     - ``fill_valid_i`` of dkt_l2_huge with ``doomed`` clear
-     - as for the L2 banks
-   * - VS walk cache
-     - fill handshake at dkt_walk
-     - as for the L2 banks
-   * - G-TLB, G walk cache
-     - fill handshakes at dkt_walk
-     - the G epoch of the fill equals the current one
-
-An entry written with an epoch that has already moved is dead and never
-checked, which is how a context fence that advances the epoch kills fills
-still in flight. A fence handshaken in cycle t takes effect at the closing
-edge of cycle t+2. It counts as effective before a write in cycle w when
-t+2 < w and dkt_ctx reported it applied in cycle t+2 (``fence_status_valid_o``
-without ``fence_blocked_o``), or when its answer was accepted before w. A
-fence that met an epoch floor counts from the status of its retry when the
-scoreboard binds it there, as described above, and otherwise from its
-answer. The apply of a broadcast fence in another instance takes effect at a
-cycle that the ports do not show, so only its answer bounds it.
-
-A walk is taken to have started before the fence when its walker was
-allocated (``start_valid_i`` and ``start_ready_o`` of dkt_walk) and made its
-last read in cycle t+2 or earlier. A read is an AR handshake whose ``id`` is
-the walker, or a VS walk cache or G-TLB request of the walker. The last read
-stands for the attempt, because a walker that a fence poisons starts again
-from its root after the fence, and a walk that the walk caches serve in full
-reads no memory at all. An L2 fill is tied to its walker when the L2 fill
-register takes it, since it may wait there for its bank. The walker of a
-walk-cache or L2 fill is the one that dkt_walk_commit shows busy. An L1
-refill counts as started at the latest L2 lookup handshake of its slice on
-the same page. A slot reached by a fence looks up again, and a refill can
-still wait in the fill register of the slots after its slot has been freed.
-
-The fence decides which entries it covers, by its own operands against the
-raw context key (V, VMID, ASID and VS mode) that the walker or the slice's
-context resolve gave for the entry.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Fence
-     - Covers
-   * - hfence.gvma
-     - Every combined entry (L1, L2, 1G) and every VS walk cache entry of the
-       VMID (every VMID with rs2 x0) when rs1 is x0, and every combined entry
-       when rs1 names a page. G-TLB entries whose leaf holds the page, or all
-       of the VMID with rs1 x0. G walk cache entries with rs1 x0 only.
-   * - hfence.vvma, sfence.vma with V set
-     - Combined entries of the current VMID (guest contexts) whose VS leaf
-       holds the page (with rs1 x0 every page). With an ASID, only non-global
-       entries of that ASID in contexts with an active VS stage. VS walk
-       cache entries with rs1 and rs2 x0 only.
-   * - sfence.vma with V clear
-     - The same for host contexts.
-
-Entries of a bare VS stage are matched at their own combined size, and
-walk-cache entries are not covered by address or ASID fences, because
-those order leaf changes only and a walk-cache entry may come from a global
-table. The coverage is therefore never wider than the interface's.
-
-Results
-~~~~~~~
-
-Every run below passed with no violation. The counts are the writes of live
-entries that the check compared with the fences, summed over the runs. The
-single-instance runs come from one ``make test UNIT=dv/tb`` build, the tree
-runs from one ``make test UNIT=dv/tree`` build, with the simulator started on
-the seeds and plusargs of each tests file line. fence_fill_race,
-fence_fill_wait and the tree runs were made before walk-cache lookups
-counted as reads of a walk, when the check flagged more, and found no
-violation either.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - L1
-     - L2 banks
-     - 1G array
-     - VS walk cache
-     - G-TLB
-     - G walk cache
-   * - fence_fill_race, seeds 1 to 8
-     - 3,243
-     - 3,117
-     - 0
-     - 7,785
-     - 2,496
-     - 2,381
-   * - fence_fill_wait, seeds 1 and 2
-     - 150,358
-     - 4,262
-     - 0
-     - 5,230
-     - 1,538
-     - 1,325
-   * - fence_random, seed 1
-     - 1,786
-     - 10,561
-     - 1,348
-     - 14,272
-     - 10,873
-     - 7,672
-   * - fence_burst, seed 1
-     - 202,453
-     - 1,174
-     - 0
-     - 4,564
-     - 1,563
-     - 1,154
-   * - epoch_wrap, seed 1
-     - 210,116
-     - 10,063
-     - 0
-     - 31,179
-     - 5,290
-     - 4,449
-   * - bank_storm, seed 1
-     - 12,118
-     - 20,102
-     - 0
-     - 7,098
-     - 11,386
-     - 4,436
-   * - random, seed 1 (200,000 requests)
-     - 27,127
-     - 1,604
-     - 218
-     - 2,096
-     - 1,611
-     - 1,104
-   * - dv/tree bcast_fill_race, seed 1
-     - 872
-     - 470
-     - 0
-     - 1,833
-     - 1,562
-     - 442
-   * - dv/tree bcast_random, seed 1
-     - 4,284
-     - 6,211
-     - 0
-     - 14,621
-     - 10,062
-     - 5,329
-
-With mutant M27 applied (``scripts/run_mutants --only M27``), fence_fill_wait
-seed 2 fails on two array-check errors, each an L2 bank write of a fill whose
-page an hfence.vvma with rs2 x0 had probed while the fill waited in the L2
-fill register. Seed 1 passes, and no other check of the test sees the
-written fill.
+       floor_park, with the fences of the second VM timed by a monitor of the
+       L2 fill notes at dkt_ctx. After two sweeps without such a fence, a
+       burst of about 600 follows. Each fence is handshaken as soon as a note
+       of the current context epoch has been seen after the status of the
+       fence before it, and cores 3 and 4 each look up a page of that VM in
+       its status cycle. Every eighth fence is followed at once by a second
+       one. A fence after a note must step the epoch by exactly one at t+2,
+       and a fence with no note since the last advance must leave it. A note
+       in the status cycle of an advancing fence decides nothing. The test
+       stops after 3,000 fences or two parked ones, and fails when no fence
+       was parked, when a parked fence is answered later than the response
+       bound, or when no fence of the third VM is handshaken and answered
+       while a fence is parked.
 
 Random traffic
---------------
+~~~~~~~~~~~~~~
 
 The random test builds its own world through the model: the host in bare,
 Sv39 and Sv48, and eight VMs whose G stage is Sv39x4, Sv48x4 or bare, each
 with four VS tables (bare, Sv39, Sv48, Sv39), 40 mappings per space and 4
-target pages per mapping. After building, the model makes 5% of all table
-entries malformed (pointers and leaves of both stages), and a fixed share of
-entry addresses answer SLVERR or DECERR on every read. A walk that ends in an
-access fault fills nothing, so an erring page is walked again on each request,
-and 0.2% of
-addresses (``+axi_error_ppm=2000``, the default) give about 1% of read
-responses. Seed 2 runs 1% of addresses instead. The test reports both shares
-on its MEASURE lines. The testbench records the leaf bits of every target
+target pages per mapping. The model then makes 5% of all table entries
+malformed (pointers and leaves of both stages), and a fixed share of entry
+addresses answer SLVERR or DECERR on every read. A walk that ends in an
+access fault fills nothing, so an erring page is walked again on each
+request, and the share of reads answered with an error is higher than the
+share of addresses. The testbench records the leaf bits of every target
 before the corruption and picks the access fields against them.
+
+================  ==========  ================================
+Seed              Requests    Entry addresses with an error
+================  ==========  ================================
+1                 200,000     0.2% (the default, about 1% of reads)
+2                 200,000     1%
+5, 108            20,000      0.2%
+23                20,000      5%
+================  ==========  ================================
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 26 74
 
    * - Choice
      - Mix
@@ -714,598 +567,151 @@ before the corruption and picks the access fields against them.
        8%, RX 6%, execute-only 3%, RW with D clear 3%. PBMT as above.
 
 A global translation serves every context of its VMID (every host context
-when V is clear). So a VS leaf keeps its G bit only where no other space of
-its VMID, or no other host space, maps a page in its range, and an unmapped
-request that falls in another space's global range is sent to its target page
-instead. Otherwise the model's answer would not be the only legal one.
+when V is clear). A VS leaf therefore keeps its G bit only where no other
+space of its VMID, or no other host space, maps a page in its range, and an
+unmapped request that falls in another space's global range is sent to its
+target page instead. Otherwise the model's answer would not be the only
+legal one.
 
-The intent is that most requests translate, so that fills, L2 hits, merges
-and refills are exercised as much as the fault paths. The faults that remain
-come mostly from the malformed entries and error responses on the walk
-paths, which every target shares with many others. A walk that meets an
-error response fills nothing, so its page is walked again on every request,
-and the share of reads answered with an error is higher than the share of
-entry addresses that answer with one.
+The mix is chosen so that most requests translate and fills, L2 hits,
+merges and refills are exercised as much as the fault paths. The test prints
+the measured outcome mix. A response counts as answered within 2 cycles when
+it became valid within 2 cycles of its request, not counting cycles in which
+the core held back an earlier response. Measured by
+``make test UNIT=dv/tb TEST=random`` on seed 1:
 
-The test prints the measured mix. A response counts as answered at L1-hit
-latency when it became valid within 2 cycles of its request, not counting
-cycles in which the core held back an earlier response. Measured by
-``make test UNIT=dv/tb TEST=random`` on seed 1 (200,000 requests):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Outcome
-     - Requests
-     - Share
-   * - OK
-     - 128,699
-     - 64.3%
-   * - Page fault
-     - 28,536
-     - 14.3%
-   * - Guest-page fault (on a VS-stage entry read)
-     - 34,706 (22,006)
-     - 17.4% (11.0%)
-   * - Access fault
-     - 8,059
-     - 4.0%
-   * - Answered within 2 cycles
-     - 59,617
-     - 29.8%
-   * - Answered within 8 cycles
-     - 90,172
-     - 45.1%
+=========================================  ================  ============
+Outcome                                    Requests          Share
+=========================================  ================  ============
+OK                                         128,699           64.3%
+Page fault                                 28,536            14.3%
+Guest-page fault (on a VS-stage entry)     34,706 (22,006)   17.4% (11.0%)
+Access fault                               8,059             4.0%
+Answered within 2 cycles                   59,617            29.8%
+Answered within 8 cycles                   90,172            45.1%
+=========================================  ================  ============
 
 On that seed 329 of 6,687 table entries (4.9%) are malformed, and 4,139 of
-117,612 reads (3.5%) are answered with an error. Seed 5 (20,000 requests)
-translates 75.2%. Before this mix the test translated 69,703 of 200,000
-requests on seed 1.
+117,612 reads (3.5%) are answered with an error. Seed 5 translates 75.2%.
 
-Four-instance testbench
------------------------
+Array writes
+------------
 
-The testbench in ``dv/tree`` (top module ``tb_tree``) connects four instances
-as a shootdown tree two hops deep and reuses the core agents, AXI slave,
-scoreboard and model of the top-level testbench. Every instance has its own
-eight core agents, its own AXI slave and its own scoreboard, and all of them
-read the one memory image of the model and count cycles alike, so a broadcast
-fence is checked in every instance from the cycle in which its origin's core
-accepts the answer.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 14 18 54
-
-   * - Instance
-     - ``root``
-     - ``child_present``
-     - Position
-   * - 0
-     - 1
-     - 11
-     - root, child 1 on down-port 0, child 2 on down-port 1
-   * - 1
-     - 0
-     - 01
-     - middle node, child 3 on down-port 0
-   * - 2
-     - 0
-     - 00
-     - leaf below the root
-   * - 3
-     - 0
-     - 00
-     - leaf below instance 1, two hops from the root
-
-The credit pulses of each link direction pass through a delay line of 0 to
-64 cycles that a test sets while the link is idle, which holds the sender
-back as a slow receiver would. Flits pass from sender to receiver in the
-same cycle unless a test turns on the flit line of the link direction. The
-line delays each flit by a fixed number of cycles for its class plus a
-random part, 1 to 64 cycles in all, keeps the flits of each class in order
-and delivers at most one flit a cycle, the one due first. It either keeps
-the order of all flits or lets the two classes pass each other, and it is
-emptied by a reset of the tree and changed only while empty. Ports without a
-link are tied off and must stay idle.
-
-A monitor on each link direction checks the following at the sender's and
-the receiver's ports:
-
-* At most SDN_CREDITS flits of a class are in flight, counting the credits as
-  they reach the sender after the delay line. A credit pays for flits from
-  the cycle after it reaches the sender, never for a flit in its own cycle.
-* A receiver returns no credit for a flit that it has not taken in an earlier
-  cycle.
-* Requests and acks travel up, applies and dones down, holds either way, and
-  the reserved bits are zero. Acks and dones carry only ``origin`` and
-  ``tag``, and a hold carries only the sender's id and its level.
-* The receiver returns the credit of a response-class flit in exactly the
-  next cycle, before the delay line, and sends no other response-class
-  credit, because that class is consumed on arrival.
-* Every hold message changes the level last sent on its link direction.
-* Each flit that reaches the receiver equals the oldest flit of its class
-  that was sent and has not yet arrived, and no flit stays on its way longer
-  than LINK_MAX_TRANSIT (72) cycles, the longest line delay plus
-  SDN_CREDITS flits of each class due ahead of it. A link that loses, adds,
-  duplicates, merges or reorders flits within a class is therefore reported.
-* Flit and credit outputs do not change between the clock edge and the
-  sample, while the core and AXI inputs are driven, because they are
-  registered. They are low in reset and in the first cycle after it.
-
-A checker across the links follows every broadcast fence from its first
-flit to its last done:
-
-* The request that leaves the origin carries the fence of one of its cores,
-  with the operand flags, the VMID of ``hgatp``, rs2 and the fenced page. Its
-  tag must be free at the origin. Below the root a tag is free once the done
-  of the fence that last used it has reached the origin, and at the root once
-  both children have acked that fence, because those are the points at which
-  the origin may answer.
-* A middle node forwards a request only after it arrived, and the root sends
-  an apply only after the request reached it. Every link carries the applies
-  in the order in which the root first sent them.
-* A node sends an apply to both of its present children in the same cycle.
-* The k-th ack on a link names the k-th apply on that link, and a node acks
-  only after each of its children has acked.
-* The root sends a done only after both children have acked, and a node
-  forwards it only after it arrived. The origin answers its core only after
-  every link carried the apply and its ack, and, below the root, after the done
-  reached it. Dones follow the root order on every link, and by the end of a
-  test every link has carried the done of every answered fence.
-
-The root may give a tag to a new fence while the dones of the fence that
-last used it are still on their way down. A flit is therefore matched to the
-oldest fence of its origin and tag that still waits for that flit on that
-link, never by origin and tag alone. The checker keeps both the cycle in
-which a flit left its sender and the cycle in which it reached its receiver.
-Rules about what a node has received (a forward, an ack, a done, an answer
-or a free tag) use the arrival, and the rule that both children get an apply
-in one cycle uses the departure. A reset of the tree drops every fence,
-tag, credit count and hold level that the checker holds, as the reset rule of
-the interface requires of the instances.
-
-Each instance checks the response bound of the interface for every request
-it has accepted. The bound grows by one walk time for every fence that takes
-effect in that instance while the request is outstanding and matches its
-context: its own fences from their handshake, and the applies of other
-instances from the cycle they reach it (at the root, from the cycle it sends
-them). The page of an address fence and the global bit are not compared, and
-a fence is counted even while the request is queued rather than walked, so
-the count can only be larger than the one that the interface names. A
-request past the bound is reported with its instance, and the report lists
-every request that waited longer than the bound without growth, with its
-covering fences and the cycle of the last one.
-
-The stress tests (``bcast_flood``, ``bcast_walk_mix`` and
-``bcast_flit_delay``) also check the restart hold at both ends of every link.
-An instance that receives a raised hold may take no core fence from 4 cycles
-after its arrival until the fall arrives. The sender may take none from 4
-cycles after the rise until 8 cycles before the fall, which is checked only on
-links that return credits at once and pass flits without delay, because a fall
-can wait for a credit after the sender's own view has dropped. These tests
-remap at most one leaf per VM at a time until its fence is answered, while
-``bcast_random`` can leave a VS and a G-stage remap of one VM pending
-together.
-
-On seeds 1 to 3 (seed 1 through ``make test UNIT=dv/tree TEST=bcast_flood``,
-seeds 2 and 3 with the same binary) ``bcast_flood`` passes with 16 to 18
-broadcast fences open per instance at the peak and the slowest fence of a
-burst answered 1,154 to 1,312 cycles after its handshake at the longest credit
-delay. The root held at most 22 to 25 applies without their dones, so the stop
-at 32 applies is not reached by this test, and ``bcast_apply_room`` reaches it. ``bcast_walk_mix`` passes on seeds
-1 and 2, with 24 restart holds rising on the links during the broadcast
-streams of seed 1 and no core fence taken inside a hold span.
-
-``bcast_stall`` passes on seeds 1 and 2 (``make test UNIT=dv/tree
-TEST=bcast_stall``) and on seeds 3 and 4 with the same binary. On each seed
-28 to 107 answers from before a change were accepted after the handshake of
-the fence that covers it, and every fence open when the stalls ended was
-answered 482 to 684 cycles later at most. While every core of leaf 2 held
-ready low and the leaf broadcast fences of its own contexts, it raised the
-restart hold 179 to 793 cycles into the stall and kept it until its cores
-took responses again. The local fences of the other three instances then
-waited at their ports for up to 10,452 to 11,162 cycles, the length of the
-stall. The interface allows this, because a translation that fences have
-sent back twice keeps the hold raised until it is answered, and a
-translation behind a held response is not answered. With leaf 2 quiet no
-hold came from it, and the longest wait at a port was 859 to 1,016 cycles,
-under holds raised by the other instances. Every local fence that was
-handshaken was answered within 11 cycles.
-
-``bcast_flit_delay`` and ``bcast_flit_time`` pass on seed 1 (``make test
-UNIT=dv/tree TEST='bcast_flit_*'``) in 34 and 8 seconds of simulator CPU
-time. In ``bcast_flit_delay`` 177 and 120 response flits passed earlier
-request flits in the two phases with the classes apart, the links ran out
-of request credit for 105, 1,420 and 2,748 cycles in the three phases, and
-71 restart holds rose on the links and were checked at their receivers.
-``bcast_flit_time`` measured the response times below, in cycles from the
-handshake, over its four forms. Every fence from instances 0 to 2 was
-answered exactly at its T, and every fence from instance 3 was answered 5 to
-8 cycles before it, because no other instance sits at depth 2.
+Monitors bound into the array units report every write to a checker in C
+(``dv/tb/tb_arrays.c``), which compares it with the fences that the
+scoreboard has entered into the model at their handshake and answer. No
+array may hold a translation from a walk that started before a fence
+covering it took effect. Every violation prints an ``ERROR:`` line and counts
+as an error of the run. The monitors are bound in ``dv/tb`` and ``dv/tree``
+and reach the checker only through DPI-C, so they also work when dkt_top is
+verilated as a block of its own. Each monitor names itself by its
+hierarchical path, and the monitor bound into dkt_top gives the checker the
+instance id of its straps, so every write is checked against the fences of
+its own instance.
 
 .. list-table::
    :header-rows: 1
+   :widths: 18 34 48
 
-   * - F
-     - Instance 0 (d = 0)
-     - Instances 1 and 2 (d = 1)
-     - Instance 3 (d = 2)
-   * - 1
-     - 22 to 25 (T 22 to 25)
-     - 28 to 31 (T 28 to 31)
-     - 29 to 31 (T 34 to 37)
-   * - 8
-     - 50 to 53 (T 50 to 53)
-     - 70 to 73 (T 70 to 73)
-     - 85 (T 90 to 93)
-   * - 24
-     - 114 to 117 (T 114 to 117)
-     - 166 to 169 (T 166 to 169)
-     - 213 (T 218 to 221)
+   * - Array
+     - Write seen at
+     - Live when
+   * - L1 entries
+     - ``fill_valid_i`` of dkt_l1_array
+     - always, because a slice refills only its current contexts with their
+       current epochs and clears the rest
+   * - L2 banks
+     - ``fill_valid_i`` of dkt_l2_bank with ``doomed`` clear
+     - the VS and context epochs of the fill equal the current ones
+   * - 1G array
+     - ``fill_valid_i`` of dkt_l2_huge with ``doomed`` clear
+     - as for the L2 banks
+   * - VS walk cache
+     - fill handshake at dkt_walk
+     - as for the L2 banks
+   * - G-TLB, G walk cache
+     - fill handshakes at dkt_walk
+     - the G epoch of the fill equals the current one
 
-Each check added with the flit line was seen to fail once, on seed 1, in a
-run of a throw-away edit of the testbench that was not kept. A done dropped
-on link 0 was reported as not delivered within 72 cycles, a done delivered
-twice as never sent (and dkt_sdn_track asserted), and two applies swapped on
-link 0 as arriving ahead of the older one. Arrivals recorded 40 cycles late
-broke the forward, ack, done and answer rules, and one extra cycle on link 2
-down, or a random extra cycle on every flit, broke the transit check and T.
-Hold falls recorded 300 cycles late were reported as core fences taken under
-a hold, and lines that kept the classes in order failed the cover of a
-response passing a request.
+An entry written with an epoch that has already moved is dead and is not
+checked, which is how a context fence kills fills still in flight. A fence
+handshaken in cycle t takes effect at the closing edge of cycle t+2. It
+counts as effective before a write in cycle w when t+2 < w and dkt_ctx
+reported it applied in cycle t+2 (``fence_status_valid_o`` without
+``fence_blocked_o``), or when its answer was accepted before w. A parked
+fence counts from the status of its retry when the scoreboard binds it
+there, otherwise from its answer. The apply of a broadcast fence in another
+instance takes effect at a cycle that the ports do not show, so only its
+answer bounds it.
 
-A tree run shows up to 10,000 error lines, so that a known issue is matched
-against every error that the run found.
+A walk has started before the fence when its walker was allocated
+(``start_valid_i`` and ``start_ready_o`` of dkt_walk) and made its last read
+in cycle t+2 or earlier. A read is an AR handshake whose ``id`` is the
+walker, or a VS walk cache or G-TLB request of the walker. The last read
+stands for the attempt, because a walker that a fence poisons starts again
+from its root, and a walk that the walk caches serve in full reads no memory.
+An L2 fill is tied to its walker when the L2 fill register takes it, since
+it may wait there for its bank. The walker of a walk-cache or L2 fill is the
+one that dkt_walk_commit shows busy. An L1 refill counts as started at the
+latest L2 lookup handshake of its slice on the same page, because a slot
+reached by a fence looks up again, and a refill can still wait in the fill
+register of the slots after its slot has been freed.
 
-The scoreboards check translations against the model. A context fence binds
-its own instance for requests handshaken two or more cycles after it, or
-after its retry when it was parked, and
-every fence binds each instance it reaches for responses accepted from its
-answer on. The model decides which table changes a fence covers.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Test
-     - Stimulus and check
-   * - tree_smoke
-     - Random translations and local fences of every form on all four
-       instances. No flit may cross a link.
-   * - bcast_forms
-     - Each of the 16 fence forms (sfence.vma with V clear and set,
-       hfence.vvma, hfence.gvma, each with x0 or a value in rs1 and rs2) as a
-       broadcast from each instance, over a remapped page that every instance
-       holds in its L1 and L2 before the fence. After the answer the page is
-       translated again on the warm core and on a cold core of every instance.
-   * - bcast_random
-     - Translations on six cores and fences on two cores of every instance at
-       once, two thirds of them broadcast and most of those with a remap. At
-       least three origins must have broadcasts in flight at the same time.
-       Seed 32 sends 500 fences in 4,000 requests.
-   * - bcast_backpressure
-     - Bursts of broadcasts from every instance with slow credit return on
-       one link below the middle node, on the up link of the middle node, and
-       on every link, three from each of cores 6 and 7. A last phase returns
-       every credit at once, and every core of every instance offers four.
-       Each phase must run its chosen link out of credit, the last one link 0
-       down.
-   * - bcast_walkers_busy
-     - 24 cold nested walks per instance on 400-cycle memory keep all 16
-       walkers of every instance waiting on a read, while broadcasts of six
-       forms are issued from each instance in turn. Each must be answered
-       within 64 cycles of its handshake. The requirement's bound is applied
-       to the address forms as well as to the context forms.
-   * - bcast_local_effect
-     - Every context form, local and broadcast, at a leaf, the root and the
-       middle node, under a stream of L1 hits of the remapped page from six
-       cores. A probe handshaken two or more cycles after the fence must see
-       the new translation.
-   * - bcast_fill_race
-     - A cold walk in one instance while a broadcast from another remaps its
-       page, the fence handshake swept over the walk and cycle by cycle around
-       its end. Afterwards no instance may answer from the raced fill.
-   * - bcast_covered_response
-     - A core of another instance, of the origin's instance, or of the
-       instance of a local fence holds ready low on an old L1 hit of the
-       fenced page for 200 cycles. The fence must not be answered meanwhile,
-       and must be answered within 64 cycles once ready rises.
-   * - restart_limit
-     - A cold walk on 40-cycle memory while another core fences its context
-       every 30 cycles, locally in the walking instance or at the root, and as
-       broadcasts from another instance. Broadcast address fences from two
-       instances on a page that a third keeps missing. A core of a bystander
-       instance fences another VM every 50 cycles. The restart hold must
-       cross the links, and no fence of any core may be handshaken while it
-       is raised. That span starts when the hold leaves the walking instance
-       on its link, or 16 cycles later in the other instances, and ends 4
-       cycles before its fall leaves the walking instance. The walk that
-       raised the hold answers its requests when it ends, so the hold must not
-       rise a second time before the miss is answered. The miss is checked
-       against the grown bound. Restart counts are not seen at the ports, so
-       the cycle in which the hold rises is not checked.
-   * - tree_reset
-     - Random traffic with broadcasts, reset of all four instances while an
-       apply is on its way down, and a broadcast fence and a translation
-       offered on every instance in the first cycle after reset.
-   * - bcast_flood
-     - Cores 0 to 3 of every instance offer five broadcasts each in one
-       cycle and keep fencing, while cores 4 to 7 translate with response
-       ready at 5 to 40% and core 7 holds its responses for 60 to 300 cycles
-       now and then. Three phases: every credit delay at 64, mixed delays, no
-       delay. Every instance must have all 16 tags in use, every link with a
-       delay of 40 or more must run out of both credit classes, the root may
-       hold at most 32 applies without their dones (the middle node 32 plus
-       its four receive buffers), and no instance takes two core fences in one
-       cycle.
-   * - bcast_apply_room
-     - Cores 4 to 7 of the flooding instances keep two broadcasts each
-       waiting while cores 1 to 3 translate, for 2,000 cycles per phase. In
-       the first two phases a core of instance 3, then of instance 2, keeps a
-       translation response on its port, so no apply completes there, and
-       takes it at the end. In the last phase every instance floods and
-       credits for flits up link 1 return after 64 cycles, so instance 2
-       sends four acks in that time. The root must hold 32 applies without
-       their dones in the last phase and never more, and every broadcast of
-       every phase must be answered once the hold or the flood ends.
-   * - bcast_walk_mix
-     - Fences of all 16 forms, half of them broadcast, from cores 6 and 7 of
-       every instance over translations on 20 to 60-cycle memory, then cold
-       misses at instances 3, 0 and 2 in turn while cores 6 and 7 of the other
-       three instances broadcast context fences of the walking VM every 24
-       cycles. A restart hold must rise on the links.
-   * - tree_meet_apply_local
-     - A broadcast context fence of one VM from another instance, and a
-       local context fence of a second VM at a middle node, a leaf and the
-       root, each after a change of its own. The local fence is offered from
-       3 cycles before to 6 cycles after the cycle in which the apply
-       reaches the instance (measured once without load), with lookups of
-       both pages on six cores. The local fence must take effect by t+2 of
-       its own handshake, the instance must see the broadcast's change once
-       it is answered, and at least six local fences must be handshaken
-       within two cycles of the apply.
-   * - bcast_stall
-     - Cores 6 and 7 of every instance broadcast fences of all 16 forms,
-       half of them on the page of a translation response that waits on a
-       port, while the other cores translate and core 5 looks up the page of
-       the newest open change. A core under stall holds ready low for 100 to
-       1,500 cycles, toggles it every cycle for 20 to 400 cycles or holds it
-       high for 20 to 300 cycles, in random turns. In two phases the fencing
-       cores stall, with mixed credit delays and with none. In three more
-       every core of one instance stalls while the others broadcast (leaf 3,
-       the root, the middle node), with credit delays of up to 64 cycles.
-       In the last two every core of leaf 2 holds ready low for the response
-       bound plus 1,000 cycles while the other instances translate and fence
-       locally, once with the leaf quiet and once with it broadcasting. A
-       response that shows the tables from before a fence's change must be
-       accepted before the fence's response is valid. It must not be
-       handshaken two or more cycles after a context fence at the origin, or
-       after its instance sent the ack of the apply (the root its first
-       done). Every request open when the stalls end must be answered within
-       the response bound from then, and a local fence handshaken a response
-       bound before the long stall ends must be answered before it ends. The
-       quiet leaf, in which no fence takes effect, must not raise the
-       restart hold.
-       Every form must be broadcast, an old answer must be held across its
-       fence's handshake, a broadcast answer must wait on its stalled core,
-       a broadcast must be handshaken while another instance stalls, and
-       every link with a delay of 40 or more must run out of credit.
-   * - bcast_flit_delay
-     - Fences of every form from cores 6 and 7 of every instance, 60% of
-       them broadcast and most broadcasts with a remap, over translations on
-       the other cores, in three phases of 1,200 translations. First each
-       link direction delays both classes by its own fixed 1 to 9 cycles and
-       keeps them in order. Then requests take 1 to 24 cycles and responses
-       1 to 4 at random with the classes apart and credit delays of up to
-       16, and cold misses at instance 3 under broadcast context fences of
-       the walking VM from the other instances must raise the restart hold.
-       Last, requests take 48 to 64 cycles, responses 1 or 2 and credits
-       24. Every flit of the first phase must take exactly its set delay, a
-       response flit must pass a request flit in each later phase, and a link
-       must run out of request credit in the last.
-   * - bcast_flit_time
-     - A lone broadcast fence of four forms (sfence.vma x0, x0, hfence.gvma
-       x0, vmid, hfence.vvma va, asid and hfence.gvma gpa, vmid) from every
-       instance, with the same flit delay F of 1, 8 and 24 cycles on every
-       link, no translation in the tree and every core accepting its
-       responses. Each must be answered within T of the interface's Response
-       time of a broadcast fence, with D = 2 and P = 0 for the forms without
-       an address, 3 for hfence.vvma and 1 for hfence.gvma (no G leaf size
-       is held, because nothing is translated). Every flit must take exactly
-       F cycles.
-
-Requests that meet
-------------------
-
-The interface specification lists the outcome of every pair of requests
-that can meet on one address or resource. The table names the tests that
-drive each meeting and check its outcome. Every test also checks each
-response against the model and every array write against the fences.
+The fence decides which entries it covers by its own operands against the
+raw context key (V, VMID, ASID and VS mode) that the walker or the slice's
+context resolve gave for the entry.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 28 72
 
-   * - Requests
-     - Tests
-     - What is checked
-   * - Two translations of one page
-     - merge, same_page, asid_zero, random, meet_core_order
-     - The model's answer for each request. One L2 lookup and one walk for
-       a burst on one page. One core's answers do not change when other
-       cores ask for the same pages in another order.
-   * - Several requests of one core outstanding
-     - random, fence_random, bank_storm, meet_id_reuse
-     - Responses matched by id, each request answered once, fence and
-       translation responses on one port. An id taken again in the cycle in
-       which its response is accepted.
-   * - A translation and a context fence of its context
-     - fence_take_effect, fence_all_cores, fence_x0_all_cores,
-       bcast_local_effect
-     - Lookups handshaken at t+2 or later see the change.
-   * - A translation and an address fence of its page
-     - meet_address_answer, fence_corners, fence_take_effect
-     - Lookups handshaken in and after the cycle that follows the
-       acceptance of the fence's response see the change, also when the
-       core held the response back.
-   * - A fence and a walk in flight for a covered page
-     - fence_poison, fence_fill_race, fence_walk_end, fence_split,
-       fence_region, dv/unit/walk restart
-     - The walk restarts and answers from the new tables, reached
-       translations are looked up again.
-   * - A fill and a fence of its page
-     - fence_sweep, fence_fill_race, fence_fill_wait, fence_inner_page,
-       bcast_fill_race
-     - No array write of a walk that read an entry before the fence took
-       effect, and the next access reads the leaf.
-   * - Two or more fences offered in one cycle
-     - fence_all_cores, fence_x0_all_cores, bcast_flood
-     - Each fence bounded from its own handshake, one core fence taken per
-       cycle.
-   * - Two fences on one context
-     - fence_burst, epoch_wrap
-     - Every fence takes effect and is answered within its bound.
-   * - A broadcast apply and a local fence in one instance
-     - tree_meet_apply_local, bcast_random
-     - The local fence takes effect by t+2 of its handshake, the apply's
-       change is seen once its fence is answered.
-   * - Broadcast fences from several instances
-     - bcast_random, bcast_flood, bcast_apply_room
-     - Applies in the root's order on every link, acks in order, every
-       fence answered.
-   * - A fence that meets an epoch floor
-     - dv/unit/ctx floor_block, epoch_wrap, floor_park, floor_note_park
-     - The unit test parks and retries a fence and lets others go on.
-       floor_park and floor_note_park require a parked fence at the top
-       level, other fences taking effect by t+2 while it waits, and its
-       answer once the floor moves. Both fail because no fence is parked
-       (see below). epoch_wrap counts parked fences but does not require
-       one, and no tree test meets a floor.
-   * - A fence and a response held back by a core
-     - bcast_covered_response, bcast_stall, fence_stall, fence_stall_random
-     - The fence is not answered while the covered response waits, no
-       answer from before a broadcast fence's change is accepted once the
-       fence's response is valid, and the fence is answered within the
-       response bound once ready rises.
-   * - A table change and a translation
-     - fence_random, bank_storm, bcast_random
-     - Either version until a covering fence binds the change.
-   * - A request with a new context and earlier requests of the old one
-     - asid_zero, l1_replace_virt, l1_hit_rate, random, meet_context_evict
-     - Each request translated in its own context, also while both tables
-       overflow.
-   * - A context eviction and a fence
-     - meet_context_evict
-     - Context fences take effect by t+2 while evictions run.
-   * - Reads of different AXI ids
-     - every test
-     - The AXI slave answers due reads in random order and fails a second
-       read on an id that has one outstanding.
-   * - An AXI error response
-     - corners, random, meet_error_restart
-     - An access fault for every attached request, a new walk for the next
-       request, and a walk restarted while its failing read was outstanding
-       walks again and translates.
-   * - Reset with requests, reads or fences in flight
-     - reset, reset_walks, fence_reset, bank_storm, tree_reset,
-       meet_reset_empty
-     - Nothing in flight is answered after reset, and each translation
-       after reset reads its leaf and makes the reads of a cold walk.
+   * - Fence
+     - Covers
+   * - hfence.gvma
+     - Every combined entry (L1, L2, 1G) and every VS walk cache entry of the
+       VMID (every VMID with rs2 x0) when rs1 is x0, and every combined entry
+       of the VMID when rs1 names a page. G-TLB entries whose leaf holds the
+       page, or all of the VMID with rs1 x0. G walk cache entries with rs1 x0
+       only.
+   * - hfence.vvma, sfence.vma with V set
+     - Combined entries of the current VMID (guest contexts) whose VS leaf
+       holds the page (every page with rs1 x0). With an ASID, only non-global
+       entries of that ASID in contexts with an active VS stage. VS walk
+       cache entries with rs1 and rs2 x0 only.
+   * - sfence.vma with V clear
+     - The same for host contexts.
 
-The seven tests written for this table (the six ``meet_`` tests of
-``dv/tb`` and ``tree_meet_apply_local``) pass on seed 1 under
-``make test UNIT=dv/tb TEST='meet_*'`` and
-``make test UNIT=dv/tree TEST=tree_meet_apply_local``, and the six
-``dv/tb`` tests also on seeds 2 and 3 with the same build. On seed 1:
+Entries of a bare VS stage are matched at their own combined size. Address
+and ASID fences do not cover walk-cache entries, because those fences order
+leaf changes only and a walk-cache entry may come from a global table. The
+coverage is therefore never wider than the interface's.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 26 74
+Every run below passed with no violation. The counts are the writes of live
+entries that the check compared with the fences, summed over the runs, from
+one ``make test UNIT=dv/tb`` build and one ``make test UNIT=dv/tree`` build.
+The fence_fill_race, fence_fill_wait and tree counts were taken with a
+stricter form of the check, in which walk-cache lookups did not count as
+reads of a walk.
 
-   * - Test
-     - Result
-   * - meet_id_reuse
-     - 3,978 requests offered with the id of the response accepted in the
-       same cycle, 2,882 of them taken in that cycle. 363 of the offers had
-       a fence on either side.
-   * - meet_address_answer
-     - Every form answered 10 cycles after its handshake. With the response
-       held 0, 3 and 25 cycles, every lookup handshaken after its
-       acceptance saw the change.
-   * - meet_error_restart
-     - In all nine cases the restarted walk read the failing entry again
-       and translated. With the error on the VS leaf the leaf was read three
-       times during the request, twice otherwise.
-   * - meet_reset_empty
-     - Three resets with 6 or 7 reads outstanding. Every translation after
-       them made exactly the model's cold-walk reads.
-   * - meet_context_evict
-     - Every fence took effect at t+2, with 414 VMID epoch steps against 16
-       fences.
-   * - tree_meet_apply_local
-     - Every local fence took effect at t+2. 10 of the 30 were handshaken
-       within two cycles of the apply, and 3 waited one cycle for the grant.
+==============================  =======  ======  =====  ======  ======  ======
+Run                             L1       L2      1G     VS WC   G-TLB   G WC
+==============================  =======  ======  =====  ======  ======  ======
+fence_fill_race, seeds 1 to 8   3,243    3,117   0      7,785   2,496   2,381
+fence_fill_wait, seeds 1, 2     150,358  4,262   0      5,230   1,538   1,325
+fence_random, seed 1            1,786    10,561  1,348  14,272  10,873  7,672
+fence_burst, seed 1             202,453  1,174   0      4,564   1,563   1,154
+epoch_wrap, seed 1              210,116  10,063  0      31,179  5,290   4,449
+bank_storm, seed 1              12,118   20,102  0      7,098   11,386  4,436
+random, seed 1                  27,127   1,604   218    2,096   1,611   1,104
+dv/tree bcast_fill_race, 1      872      470     0      1,833   1,562   442
+dv/tree bcast_random, 1         4,284    6,211   0      14,621  10,062  5,329
+==============================  =======  ======  =====  ======  ======  ======
 
-Two meetings are not shown in full at the ports. No test makes a fence
-meet an epoch floor at the top level, so that row rests on the unit test
-of dkt_ctx. floor_park is written to do so and fails on seeds 1 to 3,
-listed in ``dv/known_issues.txt``. On each seed the second VM's context
-epoch stepped 3,920 to 3,938 times in 4,000 fences over about 110,000
-cycles (one step every 28 cycles) and wrapped 15 times, and no fence status
-was blocked. About 100,600 address fences of the first VM were handshaken
-meanwhile (0.92 per cycle), 53 or 54 sweeps ended, and the longest took
-3,097 to 3,201 cycles from ``sweep_start`` to ``sweep_done``. The 573 or 574
-fences of the third VM each took effect by t+2 and were answered within 12
-cycles.
-
-A park needs the epoch to come within one step of its floor, 255 steps
-above it. The floor is the epoch at the start of the sweep before the
-current one, and the scrubber turns urgent once 128 steps have been made
-above it, after which the sweep ends within U = 128 x 12 + SCRUB_LATENCY + 1
-= 1,541 cycles. With one step every s cycles, a sweep that turns urgent
-after its start began with the U/s steps of the urgent sweep before it
-already above its floor, so the epoch reaches at most 128 + U/s steps above
-the floor, and a park needs s of 12 cycles or less. Only when the epoch
-stood still for a whole sweep before a burst does it reach 128 + 2U/s, which
-needs s of 24 cycles or less. Each step needs a fill under
-the current epoch from a walk that makes its first step after the fence took
-effect. In floor_park such a walk reads no memory, and its lookup, handshaken
-at t+2, is answered 23 cycles later. In a separate run, not part of the
-testbench, that watched the urgent signal of the scrubber, the urgent part of
-each sweep lasted 630 to 1,050 cycles under the probe stream, so the burst
-would need a step every 10 to 16 cycles. Runs that sent the lookups up to 10
-cycles before the fence took effect, or that added lookups of the first VM
-to the probe stream, stepped less often (one step every 32 cycles or more).
-
-floor_note_park removes the wait for the answer and fences on the fill note
-itself, and it fails on seeds 1 to 3 as well (``dv/known_issues.txt``). On
-every seed each full burst of 601 fences made 526 context epoch steps in
-14,890 to 14,980 cycles (28.3 or 28.4 cycles a step). Of the 3,000 fences of a
-run, 2,626 followed a note and advanced, 301 to 321 had no note and left the
-epoch, the rest were not decided, and no status was blocked. Every response
-matched the model, the array checker found no violation, and each of the 1,102
-to 1,112 fences of the third VM took effect by t+2. A lookup handshaken in the
-status cycle t+2 of a fence reaches dkt_ctx with its note at t+23 or later, so
-the next fence cannot advance unless it is handshaken at t+22 or later. The
-floor trails the epoch by one sweep, so the last 127 steps before a park must
-fit in two urgent sweeps, at most 2 x 1,541 = 3,082 cycles. A step every 22
-cycles would need both sweeps to last at least 2,794 cycles, within 10% of
-their bound.
-
-Separate runs of the same stimulus, not part of the testbench, measured what
-limits it. Without the second fences it stepped once in 25.6 cycles, and with
-``+sweep_log`` the shortest sweeps of a burst took 936 to 1,476 cycles. Runs
-with the fence handshaken a fixed 19 to 22 cycles after the lookups, with
-lookups streamed every 1 to 10 cycles, or with a second fence handshaken right
-after a note that arrived in the status cycle of an advance, stepped less
-often (27 to 44 cycles a step). Early fences found no note, lookups reached by
-two fences raised the restart hold, and a note in the status cycle of an
-advancing fence left the used bit clear, so the second fence did not advance.
-
-meet_context_evict shows that context fences keep their bound while the
-tables overflow, but an eviction in the cycle after a fence handshake cannot
-be seen at the ports, and the test does not show that one happened.
+With mutant M27 applied (``scripts/run_mutants --only M27``), fence_fill_wait
+seed 2 fails on two array-check errors, each an L2 bank write of a fill whose
+page an hfence.vvma with rs2 x0 had probed while the fill waited in the L2
+fill register. Seed 1 passes, and no other check of the test sees the
+written fill.
 
 Held responses
 --------------
@@ -1322,16 +728,15 @@ that are not identity requests, and for an address form only when the
 fenced address lies in the combined page of the answer. No leaf of these
 tests is global. The watch also fails a response whose id has no request
 outstanding, a count of handshakes that differs from the count of accepted
-responses at the end, and a request answered later than the response bound.
-That bound is counted without the cycles in which any core held a response
-back and grows by one walk time for every fence handshaken while the
-request was open.
+responses at the end, and a request answered later than the response bound,
+counted without the cycles in which any core held a response back and grown
+by one walk time for every fence handshaken while the request was open.
 
-The figures below come from ``make test UNIT=dv/tb TEST=fence_stall``
-(seed 1) and ``TEST=fence_stall_random`` (seeds 1 and 2), and every run
-passed. From the same build, run outside ``make test``, fence_stall passed
-on seeds 2 and 3 with the same figures, and fence_stall_random passed on
-seed 3, where the quiet fences took up to 20 cycles.
+The figures come from ``make test UNIT=dv/tb TEST=fence_stall`` (seed 1) and
+``TEST=fence_stall_random`` (seeds 1 and 2). Run from the same build outside
+``make test``, fence_stall passed on seeds 2 and 3 with the same figures, and
+fence_stall_random passed on seed 3, where the fences with no response held
+took up to 20 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1339,61 +744,57 @@ seed 3, where the quiet fences took up to 20 cycles.
 
    * - Figure
      - Measured
-   * - Fence handshake to response valid with the block idle and every core
-       ready (x0 forms, hfence.gvma with an address, VA forms, broadcast
-       hfence.gvma x0 and hfence.vvma VA)
+   * - Handshake to response valid, block idle, every core ready (x0 forms,
+       hfence.gvma with an address, VA forms, broadcast hfence.gvma x0 and
+       hfence.vvma VA)
      - 7, 9, 10, 8 and 11 cycles, each accepted in the cycle it is valid
    * - The same with every core toggling ready in every cycle
-     - valid after 8 to 11 cycles, accepted after 8 to 11
-   * - Acceptance of the last response that was valid at take-effect, to
-       the fence response valid
+     - valid and accepted after 8 to 11 cycles
+   * - Acceptance of the last response valid at take-effect, to fence
+       response valid
      - 4 cycles, 5 for the broadcast forms
-   * - Fences of the random runs with no response held back between their
+   * - Fences of the random runs with no response held back between
        handshake and acceptance
      - 554 and 454 fences, each valid and accepted within 18 and 17 cycles
-   * - Fence handshake to response valid in the random runs, not counting
-       the cycles in which a core held a response back
-     - at most 18 cycles
-   * - Longest request latency in the random runs, not counting those
+   * - Handshake to response valid in the random runs, without the held
        cycles
+     - at most 18 cycles
+   * - Longest request latency in the random runs, without the held cycles
      - 2,625 and 3,723 cycles
 
 The block answered no fence while a translation response that was valid at
 its take-effect still waited, whether the fence covered that response or
 not. No fence of another VM was answered while a core held a response back
 (0 of 36 in fence_stall), also when that response was the held core's own
-fence answer. Such a fence became valid 4 cycles after the held fence
-response was accepted. In fence_stall_random, 2 and 32 fences answered
-more than 64 cycles after that acceptance became valid right after another
-fence's response was accepted. The response bound
-allows this, because it does not count the cycles in which a core holds a
-response back. In four passes the fencing core itself holds a covered
-translation response until its fence's bound has passed, which goes beyond
-the interface's rule that a core keeps accepting translation responses
-while one of its own fences is outstanding. The fence was answered 4 or 5
-cycles after the core accepted the response.
+fence answer. Such a fence became valid 4 cycles after the held response was
+accepted. In fence_stall_random, 2 and 32 fences answered more than 64
+cycles after handshake became valid right after another fence's response
+was accepted, which the response bound allows because it does not count the
+held cycles. In four passes the fencing core holds a covered translation
+response until its fence's bound has passed, which goes beyond the
+interface's rule that a core keeps accepting translation responses while one
+of its own fences is outstanding. The fence was answered 4 or 5 cycles after
+the core accepted the response.
 
 Interface rule monitors
 -----------------------
 
 The monitors of ``dv/tb/tb_rules_monitor.sv`` check timing rules of the
-interface specification in every run of both top-level testbenches.
-tb_top instantiates ``tb_rules_single`` and tb_tree instantiates
-``tb_rules_tree``, which places one port monitor on each instance and one
-credit monitor on each link port of each instance. In ``dv/tb`` three taps
-bound into the block (``dv/tb/tb_rules_taps.sv``) also read the restart hold
-(``restart_hold_o`` of dkt_sdn_relookup), parked fences (``fence_status_valid_o``
-with ``fence_blocked_o`` of dkt_ctx) and the L2 probes (``va_probe_i`` and
-``probe_done_o`` of dkt_l2). The tree builds the block without the taps, so
-there the hold is read from the hold flits on the links and the admission
-check is off.
+interface in every run of both top-level testbenches. tb_top instantiates
+``tb_rules_single``. tb_tree instantiates ``tb_rules_tree``, which places one
+port monitor on each instance and one credit monitor on each link port. In
+``dv/tb`` three taps bound into the block (``dv/tb/tb_rules_taps.sv``) also
+read the restart hold (``restart_hold_o`` of dkt_sdn_relookup), parked fences
+(``fence_status_valid_o`` with ``fence_blocked_o`` of dkt_ctx) and the L2
+probes (``va_probe_i`` and ``probe_done_o`` of dkt_l2). The tree builds the
+block without the taps, so there the hold is read from the hold flits on the
+links and the admission check is off.
 
-The bounds take M from the run itself. It is the longest time from the first
-offer of a read on AR to its beat becoming valid, and a read still waiting
-counts with its age. Memory has answered within that M, so the response
-bound with that M must hold. Cycles in which a core holds a response back
-are not counted, in the tree for the hold those of any instance. A walk time
-is 24 x (M + 8) cycles and the response bound is four walk times plus 256.
+The bounds take M from the run itself, as the longest time from the first
+offer of a read on AR to its beat becoming valid, a read still waiting
+counting with its age. A walk time is 24 x (M + 8) cycles, and the response
+bound is four walk times plus 256. Cycles in which a core holds a response
+back are not counted, in the tree those of any instance.
 
 .. list-table::
    :header-rows: 1
@@ -1415,8 +816,9 @@ is 24 x (M + 8) cycles and the response bound is four walk times plus 256.
        oldest applied fence (two cycles to the probe, four reads every other
        cycle, two to finish) and one eviction cycle.
    * - L2 probe room (``dv/tb``)
-     - A probe done later than 4 cycles after the probe reached dkt_l2, or,
-       when that is later, 2 cycles after the done before it.
+     - A probe done later than 5 cycles after the probe reached dkt_l2, or,
+       when that is later, 2 cycles after the done before it. The 5 cycles
+       include the bank queue cycle before the SRAM read.
    * - Restart hold
      - A high interval, without the held-back cycles, longer than the
        response bound plus one walk time for each fence that can cover the
@@ -1427,7 +829,7 @@ is 24 x (M + 8) cycles and the response bound is four walk times plus 256.
    * - Link credits (``dv/tree``)
      - A flit of a class sent without a credit counted from a pulse two or
        more cycles earlier (SDN_CREDITS per class after reset), a
-       response-class credit that is not sent exactly in the cycle after a
+       response-class credit not sent exactly in the cycle after a
        response-class flit arrives, and a request-class credit sent with no
        request-class flit that arrived in an earlier cycle and is not yet
        paid back.
@@ -1436,41 +838,20 @@ is 24 x (M + 8) cycles and the response bound is four walk times plus 256.
        unless it is accepted in that cycle.
 
 Each port monitor prints its longest translation ready wait, longest fence
-refusal, M and longest restart hold at the end of the run.
-
-Two directed tests drive the meetings that normal traffic does not show.
-meet_fence_read starts a cold nested walk and sends an hfence.gvma x0 of its
-VMID while the walk's read is stalled on AR (the AXI slave holds
-``axi_ar_ready_i`` low), while the beat of its first, second or third read is
-outstanding, and in the cycles in which that beat arrives and the next read
-is formed. The first read offered after the cycle in which the fence took
-effect (t+2) must be the walk's first read again, under the same id. The
-stability of the stalled read and the R ready rule are checked by the
-existing assertions. meet_fill_set fills 256 random 4K pages and 32 1G pages
-of host Sv39 spaces from one core and looks them up from another. Any memory
-read in the second pass means that a fill took a live entry while an invalid
-one was free. A second round does the same after context fences have killed
-every entry of the first, so the fills must take dead or swept entries.
-
-Results
-~~~~~~~
-
-The runs below were made with ``make test UNIT=dv/tb TEST=<name>`` and
+refusal, M and longest restart hold at the end of the run. The runs below
+were made with ``make test UNIT=dv/tb TEST=<name>`` and
 ``make test UNIT=dv/tree TEST=<name>`` on every seed of the tests file, with
-JOBS=2. Later changes touched only messages, the tree's fixed admission
-inputs and the probe report, and fence_stream, bank_storm and
-meet_fence_read were run again after them.
+JOBS=2.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 56
+   :widths: 34 10 56
 
    * - Runs
      - Result
-     - Figures (longest translation ready wait, M, longest fence refusal,
-       longest restart hold, in cycles)
-   * - smoke 1, reset 1 and 2, random 1, 2, 5 and 108, meet_error_restart 1,
-       fence_fill_race 1 to 8
+     - Ready wait, M, fence refusal, restart hold (cycles)
+   * - smoke 1, reset 1 and 2, random 1, 2, 5 and 108, meet_error_restart
+       1, fence_fill_race 1 to 8
      - pass
      - ready wait at most 611 (reset 1, M 47), no hold
    * - fence_random 1 to 3, fence_stall_random 1 and 2, epoch_wrap 1 and 2
@@ -1503,49 +884,386 @@ meet_fence_read were run again after them.
      - ready wait at most 2,065 (bcast_stall 1, M 24), hold on a link at
        most 1,862
 
-In bank_storm and fence_stream some L2 probes end 5 cycles after the cycle in
-which ``va_probe_i`` reaches dkt_l2 (t+2 of the fence), and in meet_fence_read
-a read that the walker forms in t+2 of a covering fence is still offered in
-t+3. Both failed against the first wording of the interface (4 cycles, and no
-read offered after t+2). The bounds were then derived again from the RTL (the
-bank queue cycle before the SRAM read, and the AR register after the decide
-stage), the interface now gives 5 cycles and t+3, and the checks use them.
+Four-instance testbench
+-----------------------
 
-Each check was shown to fail on a deliberate violation in a throw-away build,
-run outside ``make test`` on the seeds below. None of these edits is part of
-the repository. Verilator did not pass a force of a core port or of
-``probe_done_o`` through to every reader, so the first three rows changed what
-the monitor sees instead, and the ready bound row lowered the bound itself.
+The testbench in ``dv/tree`` (top module ``tb_tree``) connects four
+instances as a shootdown tree two hops deep and reuses the core agents, AXI
+slave, scoreboard and model of ``dv/tb``. Every instance has its own eight
+core agents, AXI slave and scoreboard, and all of them read the one memory
+image of the model and count cycles alike, so a broadcast fence is checked
+in every instance from the cycle in which its origin's core accepts the
+answer. A tree run shows up to 10,000 error lines, so that a known issue is
+matched against every error that the run found.
+
+========  ========  =================  =============================================
+Instance  ``root``  ``child_present``  Position
+========  ========  =================  =============================================
+0         1         11                 root, child 1 on down-port 0, child 2 on 1
+1         0         01                 middle node, child 3 on down-port 0
+2         0         00                 leaf below the root
+3         0         00                 leaf below instance 1, two hops from the root
+========  ========  =================  =============================================
+
+The credit pulses of each link direction pass through a delay line of 0 to
+64 cycles that a test sets while the link is idle. Flits pass from sender to
+receiver in the same cycle unless a test turns on the flit line of the link
+direction. The line delays each flit by a fixed number of cycles for its
+class plus a random part, 1 to 64 cycles in all, keeps the flits of each
+class in order and delivers at most one flit a cycle, the one due first. It
+either keeps the order of all flits or lets the two classes pass each
+other, is emptied by a reset of the tree, and changes only while empty.
+Ports without a link are tied off and must stay idle.
+
+Link and broadcast checks
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A monitor on each link direction checks the sender's and the receiver's
+ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule
+   * - Credits
+     - At most SDN_CREDITS flits of a class are in flight, counting the
+       credits as they reach the sender after the delay line. A credit pays
+       for flits from the cycle after it reaches the sender. A receiver
+       returns no credit for a flit that it has not taken in an earlier
+       cycle.
+   * - Message kinds
+     - Requests and acks travel up, applies and dones down, holds either
+       way, and the reserved bits are zero. Acks and dones carry only
+       ``origin`` and ``tag``, and a hold carries only the sender's id and
+       its level.
+   * - Response credits
+     - The receiver returns the credit of a response-class flit in exactly
+       the next cycle, before the delay line, and sends no other
+       response-class credit, because that class is consumed on arrival.
+   * - Holds
+     - Every hold message changes the level last sent on its link direction.
+   * - Transit
+     - Each flit that reaches the receiver equals the oldest flit of its
+       class that was sent and has not yet arrived, and no flit stays on its
+       way longer than LINK_MAX_TRANSIT (72) cycles, the longest line delay
+       plus SDN_CREDITS flits of each class due ahead of it. A link that
+       loses, adds, duplicates, merges or reorders flits within a class is
+       reported.
+   * - Registered outputs
+     - Flit and credit outputs do not change between the clock edge and the
+       sample while the core and AXI inputs are driven. They are low in reset
+       and in the first cycle after it.
+
+A checker across the links follows every broadcast fence from its first
+flit to its last done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Step
+     - Rule
+   * - Request
+     - The request that leaves the origin carries the fence of one of its
+       cores, with the operand flags, the VMID of ``hgatp``, rs2 and the
+       fenced page. Its tag must be free at the origin. Below the root a tag
+       is free once the done of the fence that last used it has reached the
+       origin, and at the root once both children have acked that fence,
+       because those are the points at which the origin may answer.
+   * - Forward and apply
+     - A middle node forwards a request only after it arrived, and the root
+       sends an apply only after the request reached it. Every link carries
+       the applies in the order in which the root first sent them. A node
+       sends an apply to both of its present children in the same cycle.
+   * - Ack
+     - The k-th ack on a link names the k-th apply on that link, and a node
+       acks only after each of its children has acked.
+   * - Done and answer
+     - The root sends a done only after both children have acked, and a node
+       forwards it only after it arrived. The origin answers its core only
+       after every link carried the apply and its ack and, below the root,
+       after the done reached it. Dones follow the root order on every link,
+       and by the end of a test every link has carried the done of every
+       answered fence.
+
+The root may give a tag to a new fence while the dones of the fence that
+last used it are still on their way down, so a flit is matched to the oldest
+fence of its origin and tag that still waits for that flit on that link. The
+checker keeps the cycle in which a flit left its sender and the cycle in
+which it reached its receiver. Rules about what a node has received use the
+arrival, and the rule that both children get an apply in one cycle uses the
+departure. A reset of the tree drops every fence, tag, credit count and
+hold level that the checker holds.
+
+Each instance checks the response bound for every request it has accepted.
+The bound grows by one walk time for every fence that takes effect in that
+instance while the request is outstanding and matches its context: its own
+fences from their handshake, and the applies of other instances from the
+cycle they reach it (at the root, from the cycle it sends them). The page of
+an address fence and the global bit are not compared, and a fence is counted
+even while the request is queued, so the count can only be larger than the
+one that the interface names. The report lists every request that waited
+longer than the bound without growth, with its covering fences and the
+cycle of the last one.
+
+``bcast_flood``, ``bcast_walk_mix`` and ``bcast_flit_delay`` also check the
+restart hold at both ends of every link. An instance that receives a raised
+hold may take no core fence from 4 cycles after its arrival until the fall
+arrives. The sender may take none from 4 cycles after the rise until 8
+cycles before the fall. The sender side is checked only on links that return
+credits at once and pass flits without delay, because a fall can wait for a
+credit after the sender's own view has dropped. These tests remap at most
+one leaf per VM at a time until its fence is answered, while
+``bcast_random`` can leave a VS and a G-stage remap of one VM pending
+together.
+
+Tree tests
+~~~~~~~~~~
+
+The scoreboards check translations against the model. A context fence binds
+its own instance for requests handshaken two or more cycles after it, or
+after its retry when it was parked, and every fence binds each instance it
+reaches for responses accepted from its answer on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and check
+   * - tree_smoke
+     - Random translations and local fences of every form on all four
+       instances. No flit may cross a link.
+   * - bcast_forms
+     - Each of the 16 fence forms (sfence.vma with V clear and set,
+       hfence.vvma, hfence.gvma, each with x0 or a value in rs1 and rs2) as a
+       broadcast from each instance, over a remapped page that every instance
+       holds in its L1 and L2. After the answer the page is translated again
+       on the warm core and on a cold core of every instance.
+   * - bcast_random
+     - Translations on six cores and fences on two cores of every instance,
+       two thirds of them broadcast and most of those with a remap. At least
+       three origins must have broadcasts in flight at the same time. Seed 2
+       runs 6,000 requests and 120 fences, seed 32 500 fences in 4,000
+       requests, the others 12,000 requests and 240 fences.
+   * - bcast_backpressure
+     - Bursts of broadcasts from every instance with slow credit return on
+       one link below the middle node, on the up link of the middle node, and
+       on every link, three from each of cores 6 and 7. A last phase returns
+       every credit at once, and every core of every instance offers four.
+       Each phase must run its chosen link out of credit, the last one link 0
+       down.
+   * - bcast_walkers_busy
+     - 24 cold nested walks per instance on 400-cycle memory keep all 16
+       walkers of every instance waiting on a read, while broadcasts of six
+       forms are issued from each instance in turn. Each must be answered
+       within 64 cycles of its handshake, the address forms as well as the
+       context forms.
+   * - bcast_local_effect
+     - Every context form, local and broadcast, at a leaf, the root and the
+       middle node, under a stream of L1 hits of the remapped page from six
+       cores. A probe handshaken two or more cycles after the fence must see
+       the new translation.
+   * - bcast_fill_race
+     - A cold walk in one instance while a broadcast from another remaps its
+       page, the fence handshake swept cycle by cycle over the walk and
+       around its end. No instance may answer from the raced fill.
+   * - bcast_covered_response
+     - A core of another instance, of the origin's instance, or of the
+       instance of a local fence holds ready low on an old L1 hit of the
+       fenced page for 200 cycles. The fence must not be answered meanwhile,
+       and must be answered within 64 cycles once ready rises.
+   * - restart_limit
+     - A cold walk on 40-cycle memory while another core fences its context
+       every 30 cycles, locally in the walking instance or at the root, and
+       as broadcasts from another instance, and broadcast address fences from
+       two instances on a page that a third keeps missing. A core of a
+       bystander instance fences another VM every 50 cycles. The restart hold
+       must cross the links, and no fence of any core may be handshaken while
+       it is raised. That span starts when the hold leaves the walking
+       instance on its link, or 16 cycles later in the other instances, and
+       ends 4 cycles before its fall leaves the walking instance. The hold
+       must not rise a second time before the miss is answered, and the miss
+       is checked against the grown bound. The cycle in which the hold rises
+       is not checked, because restart counts are not seen at the ports.
+   * - tree_reset
+     - Random traffic with broadcasts, reset of all four instances while an
+       apply is on its way down, and a broadcast fence and a translation
+       offered on every instance in the first cycle after reset.
+   * - bcast_flood
+     - Cores 0 to 3 of every instance offer five broadcasts each in one
+       cycle and keep fencing, while cores 4 to 7 translate with response
+       ready at 5 to 40% and core 7 holds its responses for 60 to 300 cycles
+       at times. Three phases: every credit delay at 64, mixed delays, no
+       delay. Every instance must have all 16 tags in use, every link with a
+       delay of 40 or more must run out of both credit classes, the root may
+       hold at most 32 applies without their dones (the middle node 32 plus
+       its four receive buffers), and no instance takes two core fences in
+       one cycle.
+   * - bcast_apply_room
+     - Cores 4 to 7 of the flooding instances keep two broadcasts each
+       waiting while cores 1 to 3 translate, for 2,000 cycles per phase. In
+       the first two phases a core of instance 3, then of instance 2, keeps a
+       translation response on its port, so no apply completes there, and
+       takes it at the end. In the last phase every instance floods and
+       credits for flits up link 1 return after 64 cycles, so instance 2
+       sends four acks in that time. The root must hold 32 applies without
+       their dones in the last phase and never more, and every broadcast must
+       be answered once the hold or the flood ends.
+   * - bcast_walk_mix
+     - Fences of all 16 forms, half of them broadcast, from cores 6 and 7 of
+       every instance over translations on 20 to 60-cycle memory, then cold
+       misses at instances 3, 0 and 2 in turn while cores 6 and 7 of the
+       other three instances broadcast context fences of the walking VM every
+       24 cycles. A restart hold must rise on the links.
+   * - tree_meet_apply_local
+     - A broadcast context fence of one VM from another instance, and a local
+       context fence of a second VM at a middle node, a leaf and the root,
+       each after a change of its own. The local fence is offered from 3
+       cycles before to 6 cycles after the cycle in which the apply reaches
+       the instance (measured once without load), with lookups of both pages
+       on six cores. The local fence must take effect by t+2 of its own
+       handshake, the instance must see the broadcast's change once it is
+       answered, and at least six local fences must be handshaken within two
+       cycles of the apply.
+   * - bcast_stall
+     - Cores 6 and 7 of every instance broadcast fences of all 16 forms, half
+       of them on the page of a translation response that waits on a port,
+       while the other cores translate and core 5 looks up the page of the
+       newest open change. A core under stall holds ready low for 100 to
+       1,500 cycles, toggles it every cycle for 20 to 400 cycles or holds it
+       high for 20 to 300 cycles, in random turns. In two phases the fencing
+       cores stall, with mixed credit delays and with none. In three more
+       every core of one instance stalls while the others broadcast (leaf 3,
+       the root, the middle node), with credit delays of up to 64 cycles. In
+       the last two every core of leaf 2 holds ready low for the response
+       bound plus 1,000 cycles while the other instances translate and fence
+       locally, once with the leaf quiet and once with it broadcasting. A
+       response that shows the tables from before a fence's change must be
+       accepted before the fence's response is valid, and must not be
+       handshaken two or more cycles after a context fence at the origin, or
+       after its instance sent the ack of the apply (the root its first
+       done). Every request open when the stalls end must be answered within
+       the response bound from then, and a local fence handshaken a response
+       bound before the long stall ends must be answered before it ends. The
+       quiet leaf must not raise the restart hold. Every form must be
+       broadcast, an old answer must be held across its fence's handshake, a
+       broadcast answer must wait on its stalled core, a broadcast must be
+       handshaken while another instance stalls, and every link with a delay
+       of 40 or more must run out of credit.
+   * - bcast_flit_delay
+     - Fences of every form from cores 6 and 7 of every instance, 60% of them
+       broadcast and most broadcasts with a remap, over translations on the
+       other cores, in three phases of 1,200 translations. First each link
+       direction delays both classes by its own fixed 1 to 9 cycles in order.
+       Then requests take 1 to 24 cycles and responses 1 to 4 at random with
+       the classes apart and credit delays of up to 16, and cold misses at
+       instance 3 under broadcast context fences of the walking VM must raise
+       the restart hold. Last, requests take 48 to 64 cycles, responses 1 or 2
+       and credits 24. Every flit of the first phase must take exactly its
+       set delay, a response flit must pass a request flit in each later
+       phase, and a link must run out of request credit in the last.
+   * - bcast_flit_time
+     - A lone broadcast fence of four forms (sfence.vma x0, x0, hfence.gvma
+       x0, vmid, hfence.vvma va, asid and hfence.gvma gpa, vmid) from every
+       instance, with the same flit delay F of 1, 8 and 24 cycles on every
+       link, no translation in the tree and every core accepting its
+       responses. Each must be answered within T of the interface's Response
+       time of a broadcast fence, with D = 2 and P = 0 for the forms without
+       an address, 3 for hfence.vvma and 1 for hfence.gvma (no G leaf size is
+       held, because nothing is translated). Every flit must take exactly F
+       cycles.
+
+Tree results
+~~~~~~~~~~~~
+
+``bcast_flood`` passes on seed 1 under ``make test UNIT=dv/tree
+TEST=bcast_flood`` and on seeds 2 and 3 with the same binary, with 16 to 18
+broadcast fences open per instance at the peak and the slowest fence of a
+burst answered 1,154 to 1,312 cycles after its handshake at the longest
+credit delay. The root held at most 22 to 25 applies without their dones, so
+the stop at 32 is reached only by ``bcast_apply_room``. ``bcast_walk_mix``
+passes on seeds 1 and 2, with 24 restart holds rising on the links during
+the broadcast streams of seed 1 and no core fence taken inside a hold span.
+
+``bcast_stall`` passes on seeds 1 and 2 under ``make test UNIT=dv/tree
+TEST=bcast_stall`` and on seeds 3 and 4 with the same binary. On each seed
+28 to 107 answers from before a change were accepted after the handshake of
+the fence that covers it, and every fence open when the stalls ended was
+answered at most 482 to 684 cycles later. While every core of leaf 2 held
+ready low and the leaf broadcast fences of its own contexts, it raised the
+restart hold 179 to 793 cycles into the stall and kept it until its cores
+took responses again. The local fences of the other three instances then
+waited at their ports for up to 10,452 to 11,162 cycles, the length of the
+stall. The interface allows this, because a translation that fences have
+sent back twice keeps the hold raised until it is answered, and a
+translation behind a held response is not answered. With leaf 2 quiet no
+hold came from it, and the longest wait at a port was 859 to 1,016 cycles,
+under holds raised by the other instances. Every local fence that was
+handshaken was answered within 11 cycles.
+
+``bcast_flit_delay`` and ``bcast_flit_time`` pass on seed 1 (``make test
+UNIT=dv/tree TEST='bcast_flit_*'``) in 34 and 8 seconds of simulator CPU
+time. In ``bcast_flit_delay`` 177 and 120 response flits passed earlier
+request flits in the two phases with the classes apart, the links ran out of
+request credit for 105, 1,420 and 2,748 cycles in the three phases, and 71
+restart holds rose on the links and were checked at their receivers.
+``bcast_flit_time`` measured the response times below, in cycles from the
+handshake. Every fence from instances 0 to 2 was answered exactly at its T,
+and every fence from instance 3 5 to 8 cycles before it, because no other
+instance sits at depth 2.
+
+====  ====================  ===========================  =====================
+F     Instance 0 (d = 0)    Instances 1 and 2 (d = 1)    Instance 3 (d = 2)
+====  ====================  ===========================  =====================
+1     22 to 25 (T same)     28 to 31 (T same)            29 to 31 (T 34 to 37)
+8     50 to 53 (T same)     70 to 73 (T same)            85 (T 90 to 93)
+24    114 to 117 (T same)   166 to 169 (T same)          213 (T 218 to 221)
+====  ====================  ===========================  =====================
+
+Checks shown to fail
+--------------------
+
+Each check below was shown to fail on a deliberate violation in a build of
+an edited copy that is not part of the repository, run outside
+``make test``. Verilator did not pass a force of a core port or of
+``probe_done_o`` through to every reader, so the first three rows changed
+what the monitor sees instead, and the ready bound row lowered the bound
+itself.
 
 .. list-table::
    :header-rows: 1
    :widths: 50 50
 
-   * - Violation
+   * - Violation (run)
      - Error reported
    * - The port monitor's view of every core's ready held low for 40 of
        every 2,000 cycles (context_evict_stream 1, fence_stream 1)
      - ready low for a translation while the slice holds fewer than two
        translations without a response, and core fences refused for 14
        cycles
-   * - The translation ready bound lowered to 20 cycles (fence_random 1)
+   * - Translation ready bound lowered to 20 cycles (fence_random 1)
      - ready still low past the bound, on real waits of 21 cycles
-   * - Every probe done seen two cycles late by the probe tap (fence_stream 1)
+   * - Every probe done seen two cycles late by the probe tap
+       (fence_stream 1)
      - L2 probe done 2 cycles after its deadline
    * - ``restart_hold_o`` of dkt_sdn_relookup forced high for 20,000 cycles
        (fence_random 1)
-     - restart hold high for 7,601 cycles against a bound of 7,600 (M 26,
-       5 fences counted)
+     - restart hold high for 7,601 cycles against a bound of 7,600 (M 26, 5
+       fences counted)
    * - ``axi_ar_valid_o`` forced high for 3 cycles after a read of id 1
-       (random 5, 20,000 requests)
+       (random 5)
      - read of id 1 offered while the beat of its previous read is not
        accepted
-   * - Instance 3 sends four acks with its credits withheld, gets one
-       credit pulse and sends an ack in the next cycle (bcast_random 1)
+   * - Instance 3 sends four acks with its credits withheld, gets one credit
+       pulse and sends an ack in the next cycle (bcast_random 1)
      - response-class flit sent without a credit counted two cycles before
    * - Credits of instance 1 to its parent forced low for 400 cycles from
        cycle 5,000 (bcast_random 1)
-     - response-class credit not returned in the cycle after the flit arrived
+     - response-class credit not returned in the cycle after the flit
+       arrived
    * - A request-class credit pulse forced from instance 1 to its parent
        (bcast_random 1)
      - request-class credit returned with no request-class flit received
@@ -1554,30 +1272,209 @@ the monitor sees instead, and the ready bound row lowered the bound itself.
        passes
    * - meet_fill_set with 40 1G pages for the 32-entry 1G array
      - 12 memory reads for 40 pages, in both rounds
+   * - A done dropped on link 0 (bcast_flit_delay 1)
+     - done not delivered within 72 cycles
+   * - A done delivered twice (bcast_flit_delay 1)
+     - done never sent, and dkt_sdn_track asserts
+   * - Two applies swapped on link 0 (bcast_flit_delay 1)
+     - apply arriving ahead of the older one
+   * - Arrivals recorded 40 cycles late (bcast_flit_delay 1)
+     - forward, ack, done and answer rules
+   * - One extra cycle on link 2 down, or a random extra cycle on every flit
+       (bcast_flit_time 1)
+     - transit check and T
+   * - Hold falls recorded 300 cycles late (bcast_flit_delay 1)
+     - core fences taken under a hold
+   * - A flit line that keeps the classes in order (bcast_flit_delay 1)
+     - cover of a response passing a request
 
-Not checked
-~~~~~~~~~~~
+Requests that meet
+------------------
 
-The G-TLB probe room is not tapped, so only the admission run bounds it.
-The wait for four parked fences (2 x 1,542 cycles and retries 27 cycles
-apart) is not measured, because no fence parks at the top level
-(floor_park), and the admission check skips the cycles after a park. The
-eviction wait of one cycle is not told apart from the other reasons at the
-ports and is part of the 13-cycle run. That a response flit goes ahead of a
-request flit cannot be seen at the ports, because they do not show when a
-flit became ready. A fill that reaches an array in the cycle in which a
-covering fence takes effect is not checked by these monitors, and the array
-check counts a fence as effective for writes after t+2 only (see Array
-writes). meet_fill_set does not show the replacement of a live entry of the
-same key, because the merge of duplicate misses leaves no way to make two
-walks fill one key from the ports.
+The interface specification gives the outcome of every pair of requests
+that can meet on one address or resource. The table names the tests that
+drive each meeting. Every test also checks each response against the model
+and every array write against the fences.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Requests
+     - Tests
+     - What is checked
+   * - Two translations of one page
+     - merge, same_page, asid_zero, random, meet_core_order
+     - The model's answer for each request. One L2 lookup and one walk for
+       a burst on one page. One core's answers do not change when other
+       cores ask for the same pages in another order.
+   * - Several requests of one core outstanding
+     - random, fence_random, bank_storm, meet_id_reuse
+     - Responses matched by id, each request answered once, fence and
+       translation responses on one port, an id taken again in the cycle in
+       which its response is accepted.
+   * - A translation and a context fence of its context
+     - fence_take_effect, fence_all_cores, fence_x0_all_cores,
+       bcast_local_effect
+     - Lookups handshaken at t+2 or later see the change.
+   * - A translation and an address fence of its page
+     - meet_address_answer, fence_corners, fence_take_effect
+     - Lookups handshaken in and after the cycle that follows the
+       acceptance of the fence's response see the change, also when the
+       core held the response back.
+   * - A fence and a walk in flight for a covered page
+     - fence_poison, fence_fill_race, fence_walk_end, fence_split,
+       fence_region, meet_fence_read, dv/unit/walk restart
+     - The walk restarts and answers from the new tables, and reached
+       translations are looked up again.
+   * - A fill and a fence of its page
+     - fence_sweep, fence_fill_race, fence_fill_wait, fence_inner_page,
+       bcast_fill_race
+     - No array write of a walk that read an entry before the fence took
+       effect, and the next access reads the leaf.
+   * - Two or more fences offered in one cycle
+     - fence_all_cores, fence_x0_all_cores, bcast_flood
+     - Each fence bounded from its own handshake, one core fence taken per
+       cycle.
+   * - Two fences on one context
+     - fence_burst, epoch_wrap
+     - Every fence takes effect and is answered within its bound.
+   * - A broadcast apply and a local fence in one instance
+     - tree_meet_apply_local, bcast_random
+     - The local fence takes effect by t+2 of its handshake, and the apply's
+       change is seen once its fence is answered.
+   * - Broadcast fences from several instances
+     - bcast_random, bcast_flood, bcast_apply_room
+     - Applies in the root's order on every link, acks in order, every
+       fence answered.
+   * - A fence that meets an epoch floor
+     - dv/unit/ctx floor_block, epoch_wrap, floor_park, floor_note_park
+     - The unit test parks and retries a fence and lets others go on.
+       floor_park and floor_note_park require a parked fence at the top
+       level and fail because none is parked (see Epoch floor at the top
+       level). epoch_wrap counts parked fences but does not require one, and
+       no tree test meets a floor.
+   * - A fence and a response held back by a core
+     - bcast_covered_response, bcast_stall, fence_stall, fence_stall_random
+     - The fence is not answered while the covered response waits, no
+       answer from before a broadcast fence's change is accepted once the
+       fence's response is valid, and the fence is answered within the
+       response bound once ready rises.
+   * - A table change and a translation
+     - fence_random, bank_storm, bcast_random
+     - Either version until a covering fence binds the change.
+   * - A request with a new context and earlier requests of the old one
+     - asid_zero, l1_replace_virt, l1_hit_rate, random, meet_context_evict
+     - Each request translated in its own context, also while both tables
+       overflow.
+   * - A context eviction and a fence
+     - meet_context_evict, context_evict_stream
+     - Context fences take effect by t+2 while evictions run.
+   * - A fill and the entries of its set
+     - meet_fill_set
+     - A fill takes an invalid or dead entry before a live one.
+   * - Reads of different AXI ids
+     - every test
+     - The AXI slave answers due reads in random order and fails a second
+       read on an id that has one outstanding.
+   * - An AXI error response
+     - corners, random, meet_error_restart
+     - An access fault for every attached request, a new walk for the next
+       request, and a walk restarted while its failing read was outstanding
+       walks again and translates.
+   * - Reset with requests, reads or fences in flight
+     - reset, reset_walks, fence_reset, bank_storm, tree_reset,
+       meet_reset_empty
+     - Nothing in flight is answered after reset, and each translation
+       after reset reads its leaf and makes the reads of a cold walk.
+
+The ``meet_`` tests of ``dv/tb`` and tree_meet_apply_local pass on seed 1
+under ``make test UNIT=dv/tb TEST='meet_*'`` and ``make test UNIT=dv/tree
+TEST=tree_meet_apply_local``. The six of them that ``TEST='meet_*'`` ran
+(all but meet_fence_read and meet_fill_set) also pass on seeds 2 and 3 with
+the same build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Result on seed 1
+   * - meet_id_reuse
+     - 3,978 requests offered with the id of the response accepted in the
+       same cycle, 2,882 of them taken in that cycle, 363 with a fence on
+       either side.
+   * - meet_address_answer
+     - Every form answered 10 cycles after its handshake. With the response
+       held 0, 3 and 25 cycles, every lookup handshaken after its
+       acceptance saw the change.
+   * - meet_error_restart
+     - In all nine cases the restarted walk read the failing entry again and
+       translated. With the error on the VS leaf the leaf was read three
+       times during the request, twice otherwise.
+   * - meet_reset_empty
+     - Three resets with 6 or 7 reads outstanding. Every translation after
+       them made exactly the model's cold-walk reads.
+   * - meet_context_evict
+     - Every fence took effect at t+2, with 414 VMID epoch steps against 16
+       fences.
+   * - tree_meet_apply_local
+     - Every local fence took effect at t+2. 10 of the 30 were handshaken
+       within two cycles of the apply, and 3 waited one cycle for the grant.
+
+Epoch floor at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A park needs the epoch to come within one step of its floor, 255 steps
+above it. The floor is the epoch at the start of the sweep before the
+current one, and the scrubber turns urgent once 128 steps have been made
+above it, after which the sweep ends within U = 128 x 12 + SCRUB_LATENCY + 1
+= 1,541 cycles. With one step every s cycles, a sweep that turns urgent
+after its start began with the U/s steps of the urgent sweep before it
+already above its floor, so the epoch reaches at most 128 + U/s steps above
+the floor, and a park needs s of 12 cycles or less. Only when the epoch
+stood still for a whole sweep before a burst does it reach 128 + 2U/s, which
+needs s of 24 cycles or less. Each step needs a fill under the current epoch
+from a walk that makes its first step after the fence took effect.
+
+floor_park fails on seeds 1 to 3 (``dv/known_issues.txt``). In it such a
+walk reads no memory, and its lookup, handshaken at t+2, is answered 23
+cycles later. On each seed the second VM's context epoch stepped 3,920 to
+3,938 times in 4,000 fences over about 110,000 cycles (one step every 28
+cycles) and wrapped 15 times, and no fence status was blocked. About 100,600
+address fences of the first VM were handshaken meanwhile (0.92 per cycle),
+53 or 54 sweeps ended, and the longest took 3,097 to 3,201 cycles from
+``sweep_start`` to ``sweep_done``. The 573 or 574 fences of the third VM each
+took effect by t+2 and were answered within 12 cycles. In a run outside the
+testbench that watched the urgent signal of the scrubber, the urgent part of
+each sweep lasted 630 to 1,050 cycles under the probe stream, so the burst
+would need a step every 10 to 16 cycles.
+
+floor_note_park fences on the fill note itself and fails on seeds 1 to 3 as
+well. On every seed each full burst of 601 fences made 526 context epoch
+steps in 14,890 to 14,980 cycles (28.3 or 28.4 cycles a step). Of the 3,000
+fences of a run, 2,626 followed a note and advanced, 301 to 321 had no note
+and left the epoch, the rest were not decided, and no status was blocked.
+Every response matched the model, the array checker found no violation, and
+each of the 1,102 to 1,112 fences of the third VM took effect by t+2. A
+lookup handshaken in the status cycle t+2 of a fence reaches dkt_ctx with its
+note at t+23 or later, so the next fence cannot advance unless it is
+handshaken at t+22 or later. The floor trails the epoch by one sweep, so the
+last 127 steps before a park must fit in two urgent sweeps, at most
+2 x 1,541 = 3,082 cycles. A step every 22 cycles would need both sweeps to
+last at least 2,794 cycles, within 10% of their bound. In runs outside the
+testbench, the stimulus without the second fences stepped once in 25.6
+cycles, and with ``+sweep_log`` the shortest sweeps of a burst took 936 to
+1,476 cycles. Fixed fence delays of 19 to 22 cycles, lookups streamed every 1
+to 10 cycles, or a second fence after a note in the status cycle of an
+advance all stepped less often (27 to 44 cycles a step).
 
 Unit testbenches
 ----------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 18 82
 
    * - Folder
      - Coverage
@@ -1586,36 +1483,34 @@ Unit testbenches
        wrapper against loops written in the testbench.
    * - dv/unit/ctx
      - Resolve, allocation and eviction with pins, every fence kind with its
-       kill and probe masks at exactly t+2, used-bit skip, floor block and
-       unblock after a sweep, a 512-fence burst with fills between, split
-       escalation, reset under traffic, VMID and context evictions whose
-       victim meets its epoch floor after it was chosen, and evictions behind
-       a fence offered in every cycle, each within its bound
+       kill and probe masks at exactly t+2 (fence_kinds), used-bit skip
+       (used_skip), floor block and unblock after a sweep (floor_block), a
+       512-fence burst with fills between (burst512), split escalation,
+       reset under traffic, VMID and context evictions whose victim meets
+       its epoch floor after it was chosen (evict_blocked), and evictions
+       behind a fence offered in every cycle, each within its bound
        (evict_fence_stream).
    * - dv/unit/wsched
      - Four-lane merges, queue-full backpressure, oldest-first starts,
-       poisoned walkers, result broadcast with every slot exactly once.
+       poisoned walkers, and result broadcast with every slot exactly once.
    * - dv/unit/walk
      - Every mode and leaf size at both stages, every structural fault, AXI
-       errors at random and on every G-stage read of the final guest-physical
-       address (an access fault with no fill), exact read counts, poison at
-       every step with restart, 16 walks in flight, backpressure and reset, and
-       a G-TLB hit whose G-stage leaf denies the implicit read of a VS table
-       (gtlb_implicit). A fence swept over the end of a walk must set
-       ``no_fill`` whenever it lands before the cycle in which the result is
-       presented. Every fill must equal an entry that the reference walk of the
-       same page writes, and no fill may be handshaken after the cycle in which
-       a covering fence reaches the walker (a fill in that cycle is allowed). A
+       errors at random and on every G-stage read of the final
+       guest-physical address (an access fault with no fill), exact read
+       counts, poison at every step with restart, 16 walks in flight,
+       backpressure and reset, and a G-TLB hit whose G-stage leaf denies the
+       implicit read of a VS table (gtlb_implicit). Every fill must equal an
+       entry that the reference walk of the same page writes. A fence swept
+       over the end of a walk must set ``no_fill`` whenever it lands before
+       the cycle in which the result is presented, no fill may be handshaken
+       after the cycle in which a covering fence reaches the walker, and a
        result that carries ``no_fill`` after some fills needs such a fence
-       between its last fill and the result. The backpressure test fails when
-       no fence stops a commit in progress. On seed 8 a fence stops the commits
-       of 13 walks, and 9 of them answer with ``no_fill`` after one to three
-       fills. The entries filled before the fence are removed by the fence's
-       own kill or probe at the arrays, which this testbench does not model. A
-       planted fault in a copy of the RTL that shows the poison to the commit
-       one cycle late fails this check in backpressure (seed 8), done_fence and
-       every seed of stress and poison. Fills after an address probe move no
-       epoch, so only this check reports them.
+       between its last fill and the result. The entries filled before the
+       fence are removed by the fence's own kill or probe at the arrays,
+       which this testbench does not model. backpressure fails when no fence
+       stops a commit in progress (on seed 8 a fence stops the commits of 13
+       walks, and 9 of them answer with ``no_fill`` after one to three
+       fills).
    * - dv/unit/sdn
      - Four fence units joined as a tree with delayed credits: every fence
        kind, parked retries, probes, broadcasts from every instance, the
@@ -1624,29 +1519,40 @@ Unit testbenches
        lookups kept by the testbench. A waiting eviction withholds the grant
        of every source for one cycle (evict_withhold).
    * - dv/unit/wc
-     - VS walk cache levels and fences, G-TLB sizes, replacement, epochs,
-       G walk cache, the lookup hold during a GPA probe, scrub and epoch wrap.
+     - VS walk cache levels and fences, G-TLB sizes, replacement, epochs, G
+       walk cache, the lookup hold during a GPA probe, scrub and epoch wrap,
+       and the L2 bank (replacement, scrub and the age guard against a probe
+       stream).
    * - dv/unit/regs
      - Every value of the register header in ``include/``, compiled as C++
        into the testbench's DPI code, against the encodings, the flit and
        strap field positions and widths, the flit and strap widths and the
-       credit bits of ``dkt_pkg``, in both directions, so a value missing from
-       either side also fails. A field that the header names by one ``_BIT``
-       macro must be one bit wide in ``dkt_pkg``. The test also reads the
-       header text and fails on a macro that it does not check. The 33
+       credit bits of ``dkt_pkg``, in both directions, so a value missing
+       from either side also fails. A field that the header names by one
+       ``_BIT`` macro must be one bit wide in ``dkt_pkg``. The test also reads
+       the header text and fails on a macro that it does not check. The 33
        values outside the flit, credit and strap layouts are compared once
        more with the C reference model, the exception codes through its
        cause function and the permission bits through its translations of
        four Sv39 leaves that differ in one permission each.
 
+A copy of the RTL that shows the poison to the walker commit one cycle late
+fails the fill check of dv/unit/walk in backpressure (seed 8), done_fence and
+every seed of stress and poison. Fills after an address probe move no
+epoch, so only this check reports them.
+
 Formal
 ------
 
-``make formal`` runs every task of the ten SymbiYosys files in dv/formal, then
-builds the same wrappers in Verilator and runs their properties as concurrent
-assertions on random stimulus. The table lists each file. A k-induction that
-closes is a proof for every depth, so only the cover run is bounded. The
-sizes and properties of each proof are given below.
+``make formal`` runs every task of the ten SymbiYosys files in
+``dv/formal``, then builds the same wrappers in Verilator and runs their
+properties as concurrent assertions on random stimulus (tb_formal,
+tb_formal_units and tb_formal_sdn), 20,000 cycles on each of seeds 1 to 3.
+It prints one line per proof and per seed and fails on any other result
+than a pass, including a time-out of fifteen minutes or a missing tool. A
+k-induction that closes is a proof for every depth, so only the cover run is
+bounded. The whole target takes about four and a half minutes with JOBS=2,
+most of it the three dkt_wsched sizes and the larger dkt_ctx_epochs size.
 
 .. list-table::
    :header-rows: 1
@@ -1675,7 +1581,9 @@ sizes and properties of each proof are given below.
    * - dkt_wsched.sby
      - dkt_wsched, dkt_wsched_merge
      - abc pdr, unbounded
-     - the block's sizes, and the surroundings listed under Unit proofs
+     - the block's sizes, the result payload, the pinning references and
+       the bound on how often the rotating lane order lets a waiting miss be
+       passed
    * - dkt_walk_issue.sby
      - dkt_walk_issue
      - abc pdr, unbounded
@@ -1683,45 +1591,45 @@ sizes and properties of each proof are given below.
    * - dkt_ctx_epochs.sby
      - dkt_ctx_epochs
      - abc pdr, unbounded
-     - the block's sizes, the tables, the real scrubber and the arrays
+     - the block's sizes, the tables, rebinding, scrub urgency, the real
+       scrubber and the arrays' own epoch checks
    * - dkt_sdn_link.sby
      - dkt_sdn_link_tx, dkt_sdn_link_rx
      - abc pdr, unbounded
-     - the items listed under Shootdown link and tracker
+     - see Shootdown link and tracker
    * - dkt_sdn_track.sby
      - dkt_sdn_track
      - smtbmc yices, k-induction of length 6, unbounded
-     - the items listed under Shootdown link and tracker
+     - see Shootdown link and tracker
    * - dkt_unit_cover.sby
      - the dkt_wsched, dkt_walk_issue and dkt_ctx_epochs wrappers
      - smtbmc yices, cover to a depth of 24 cycles
      - proves no property, it shows that each case is reached
 
-None of the proofs covers more than the module it wraps. The fence protocol
-across units and instances is checked by the rumur models and by simulation.
+No proof covers more than the module it wraps, and each holds at the sizes
+given only. The fence protocol across units and instances is checked by the
+rumur models and by simulation. Reset is asserted in the first cycle and is
+free afterwards, so every property also holds across reset in mid-traffic.
+The properties are clocked assertions of one expression each, because
+read_slang takes nothing else. An implication is written as ``!a || b``, and
+a counter or a history register in the wrapper stands in for a sequence.
 
 Library proofs
 ~~~~~~~~~~~~~~
 
-Each library proof wraps one module in dv/formal with a reference written beside it
-(a shift-register queue for the FIFO, an oldest-first list of slots for the
-age matrix, plain loops for the reductions) and asserts equality with it
-every cycle. Reset is asserted in the first cycle and is free afterwards, so
-every property also holds across reset in mid-traffic. The library proofs
-run in prove mode with abc pdr and close unbounded. The properties are plain
-clocked assertions of one expression each, because read_slang takes nothing
-else. An implication is written as ``!a || b``, and a counter or a history
-register in the wrapper stands in for a sequence.
+Each library proof wraps one module with a reference written beside it (a
+shift-register queue for the FIFO, an oldest-first list of slots for the age
+matrix, plain loops for the reductions) and asserts equality with it every
+cycle. tb_formal drives the same wrappers with reset about once in 1,000
+cycles.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 18 14 12 16
+   :widths: 50 20 30
 
    * - Property
      - Module
      - Sizes
-     - Mode
-     - Result
    * - Output data equals the head of the reference queue (nothing lost,
        duplicated or reordered), count equals the reference count, valid
        exactly when not empty, ready exactly when not full from the second
@@ -1729,257 +1637,187 @@ register in the wrapper stands in for a sequence.
        CountExact, EmptyExact, FullExact, NoOverflow, NoUnderflow)
      - dkt_fifo
      - WIDTH 3, DEPTH 4 and 3
-     - prove, unbounded
-     - pass
    * - Grant one-hot or zero and a subset of the requests, found exactly
        when a request is present, index names the grant (GrantOneHot,
        GrantRequested, FoundExact, GrantWhenFound, IndexMatches)
      - dkt_rr_arb
      - WIDTH 4 and 5
-     - prove, unbounded
-     - pass
    * - A request held high is granted after at most WIDTH-1 advancing
        grants to other requesters, so within WIDTH cycles when advance_i is
        held (WaitBounded). A limit of WIDTH-2 fails, so the bound is exact.
      - dkt_rr_arb
      - WIDTH 4 and 5
-     - prove, unbounded
-     - pass
    * - Oldest requester, its index and found equal the first requester in
        the reference order list, which appends new slots in index order
        (FoundExact, OldestExact, IndexExact)
      - dkt_age_matrix
      - WIDTH 4 and 3
-     - prove, unbounded
-     - pass
    * - Prefix OR, find-first grant, index and found, any-match and all-done
        equal a loop over the bits (PrefixExact, FirstGrantExact,
        FirstIndexExact, FirstFoundExact, AnyExact, DoneExact)
      - dkt_prefix_or, dkt_find_first, dkt_any_match, dkt_all_done
      - WIDTH 2, 3, 5, 8 and 13
-     - prove, unbounded
-     - pass
 
-The same wrappers are built by Verilator with -Wall, and the testbench
-tb_formal drives them for 20,000 cycles of random stimulus on three seeds,
-with reset about once in 1,000 cycles, so every property also runs as a
-concurrent assertion next to the modules' own. The target prints one line
-per proof and per seed and fails on any result other than a pass, including
-a time-out of fifteen minutes or a missing tool.
-
-A planted fault in a copy of each module was caught by its proof: the FIFO
-read pointer wrapping to one, the age matrix ordering simultaneous
-allocations the other way round. The library proofs hold at the widths
-above only and say nothing about the units that use the library, which use
-these modules at larger widths and are covered there by simulation.
+Every library proof passes unbounded with abc pdr. The units use these
+modules at larger widths, where simulation covers them.
 
 Unit proofs
 ~~~~~~~~~~~
 
 The walk scheduler, the request issue of the walkers and the epoch registers
-are proved in the same way, through wrappers that build a legal environment
-from free inputs instead of assuming one. Reset in the first cycle is again
-the only assumption. dkt_wsched and dkt_wsched_merge take ``WALKERS``,
+are proved through wrappers that build a legal environment from free inputs
+instead of assuming one. dkt_wsched and dkt_wsched_merge take ``WALKERS``,
 ``PENDING_ENTRIES``, ``LANES`` and ``SLOTS``, and dkt_ctx_epochs takes
 ``ENTRIES`` and ``EPOCH_BITS``, each defaulting to the package size, so the
-proofs run small and the block is unchanged. A property that a unit can state
-on its own is computed into a named signal of the unit (``owner_live``,
-``sent_once``, ``snapshot_in_window`` and the like). The unit asserts it with
-its own macros, so it runs in every unit and top-level test, and the wrapper
-asserts the same signal by hierarchical reference. Renaming one of these
-signals breaks the proof, which then fails to elaborate. A property that
-needs a reference is asserted twice. The wrapper builds its reference from
-the environment that it drives. The unit builds one of its own from its
-ports, in code that is compiled only while SYNTHESIS is undefined, and
-asserts the property with its macros, so it also runs in every unit and
-top-level test. The proofs read the units with SYNTHESIS defined, which
-leaves the units' copies out of them.
+proofs run small and the block is unchanged.
+
+A property that a unit can state on its own is computed into a named signal
+of the unit (``owner_live``, ``sent_once``, ``snapshot_in_window`` and the
+like), which the unit asserts with its own macros and the wrapper asserts by
+hierarchical reference, so renaming the signal breaks the proof. A property
+that needs a reference is asserted twice. The wrapper builds its reference
+from the environment that it drives, and the unit builds one of its own from
+its ports in code compiled only while SYNTHESIS is undefined. The proofs read
+the units with SYNTHESIS defined, which leaves the units' copies out, and the
+units' copies run in every unit and top-level test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 18 14 12 16
+   :widths: 50 20 30
 
    * - Property
      - Module
      - Sizes
-     - Mode
-     - Result
    * - An owned miss slot belongs to a valid pending entry or a busy walker,
        every valid entry and busy walker holds a slot, and no slot refers to
        a walker that is not busy (OwnerIsLive, PendingHoldsSlot,
        WalkerHoldsSlot, FreedUnreferenced)
      - dkt_wsched
-     - see below
-     - prove, unbounded
-     - pass
+     - three sizes, below
    * - No two valid pending entries hold one key, and a start names a walker
        that is free and not busy and a valid entry that holds the start's
        key (PendingKeyUnique, StartOnFreeWalker, StartFromPending)
      - dkt_wsched
-     - see below
-     - prove, unbounded
-     - pass
+     - three sizes, below
    * - The owned slots equal a reference set that adds a slot when its miss
        is accepted and removes it when a result broadcast names it, the
        broadcast names owned slots only, and the record that owns a slot
        holds that slot's own key (OwnedExact, ReleaseOwned, OwnerKeyMatches)
      - dkt_wsched, wrapper and unit
-     - see below
-     - prove, unbounded
-     - pass
+     - three sizes, below
    * - A request is sent only while no earlier request of its requester is
        open, and a requester is taken only while none of its requests is
        held or open (OneOpenPerRequester, TakenOnlyWhenClosed)
      - dkt_walk_issue
      - WIDTH 4, 5 and 16
-     - prove, unbounded
-     - pass
    * - No AR is sent on an ID that has a read open, counted from the IDs
        sent and answered at the port. A walker is taken only when it wants a
        read, is not poisoned and waits for none, and every R beat finds its
        walker waiting (OneReadPerId, TakenWanted, AnswerAwaited)
      - dkt_walk_issue, wrapper and unit
      - WIDTH 4, 5 and 16
-     - prove, unbounded
-     - pass
    * - An epoch never advances onto its floor, and the sweep snapshot lies
        in the window from the floor to the current epoch
        (NoAdvanceOntoFloor, SnapshotInWindow)
      - dkt_ctx_epochs, wrapper and unit
      - ENTRIES 2 and EPOCH_BITS 3, ENTRIES 3 and EPOCH_BITS 4
-     - prove, unbounded
-     - pass
    * - An epoch never advances onto the value of a live SRAM entry, a live
        entry's epoch lies in the window from the floor to the current epoch,
        and a live entry that holds the current epoch has the used bit set
        (NoAdvanceOntoLive, LiveWithinWindow, CurrentLiveIsUsed)
      - dkt_ctx_epochs, wrapper and unit
      - ENTRIES 2 and EPOCH_BITS 3, ENTRIES 3 and EPOCH_BITS 4
-     - prove, unbounded
-     - pass
 
-dkt_wsched is proved at three sizes: two walkers, two pending entries, two
-lanes and four slots, the same with four lanes, and three walkers, three
-pending entries, two lanes and four slots. dkt_walk_issue at WIDTH 16 is the
-size of the block. ``dv/formal/dkt_unit_cover.sby`` checks in cover mode, to
-a depth of 24 cycles, that each wrapper reaches the cases that make its
-proof worth having: a result that frees two slots, a miss attached in the
-cycle its entry moves to a walker or its walker's result is accepted, every
-entry and walker busy, three reads open at once, a send, a take and an
-answer in one cycle, a request withdrawn by poison beside a send, a walker
-poisoned in the cycle it is taken, a full window with a live current entry,
-an epoch wrapping past zero with a live entry, and a floor raised under a
-live entry.
+Every unit proof passes unbounded with abc pdr. dkt_wsched is proved with
+two walkers, two pending entries, two lanes and four slots, the same with
+four lanes, and three walkers, three pending entries, two lanes and four
+slots. dkt_walk_issue at WIDTH 16 is the size of the block.
+``dv/formal/dkt_unit_cover.sby`` reaches the cases that make each proof worth
+having: a result that frees two slots, a miss attached in the cycle its entry
+moves to a walker or its walker's result is accepted, every entry and walker
+busy, three reads open at once, a send, a take and an answer in one cycle, a
+request withdrawn by poison beside a send, a walker poisoned in the cycle it
+is taken, a full window with a live current entry, an epoch wrapping past
+zero with a live entry, and a floor raised under a live entry.
+tb_formal_units runs the three wrappers at larger sizes (four walkers, four
+pending entries, four lanes and 16 slots, WIDTH 16, four epoch registers of
+three bits), with reset about once in 2,000 cycles.
 
-Each wrapper builds its environment as follows.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
 
-* dkt_wsched. A lane holds its miss until it is accepted and offers a slot
-  only when no other lane offers it and the unit does not own it. Misses
-  carry one page bit and one context bit, so four keys meet often. A walker
-  is busy from its start until some time after its result, gives a result
-  only while busy and not yet answered, and refuses attachments at random
-  while busy, as a poisoned walker does. The result payload is zero.
-* dkt_walk_issue. The read flags of each walker (``want_read``,
-  ``wait_read`` and the poison) are rebuilt in the wrapper with the
-  equations of dkt_walk, and the step pipeline is replaced by a free input
-  that asks for a read only while the walker has none wanted or waiting,
-  which dkt_walk checks in simulation with OneStepAtATime. The memory
-  answers any open read after any delay and in any order. In dkt_walk the
-  same unit checks also run on the VS walk cache and G-TLB request ports,
-  with the cache response as the answer.
-* dkt_ctx_epochs. One SRAM entry of one watched register stands for every
-  entry of every register, because the register is chosen freely while no
-  entry is watched and no sweep runs. The entry is written by a fill whose
-  note is current, can be overwritten or evicted at any time, and is
-  removed by a sweep that finds its epoch stale when it visits the entry's
-  set. Sweeps run one at a time, and a sweep ends only after visiting the
-  entry at least once. A fence applies only while ``block_o`` is low. The
-  arrays drop a fill whose epoch moved before its write, so the entry is
-  taken as live from its note on.
-
-The references inside the units are built as follows.
-
-* dkt_wsched. A slot is owned from the cycle after its miss handshake at a
-  lane until the cycle after a result broadcast names it, and its key is
-  the context index and page of that miss (OwnedExact, OwnerKeyMatches).
-* dkt_walk_issue. The requester named by ``taken_o`` is recorded with the
-  output register, a send opens it and an answer with its index closes it
-  (OneReadPerId). In dkt_walk the index is the walker number, which is also
-  the ARID, so on the AR port this is the property of the wrapper.
-* dkt_ctx_epochs. Each register keeps the set of epoch values that an SRAM
-  entry may still hold. A current fill note adds the current value. A sweep
-  keeps only the values that were current at some cycle from its start to
-  its done, because an entry whose epoch is stale at the visit of its set is
-  removed (NoAdvanceOntoLive).
-
-The proofs leave out the rest of each unit's surroundings: in dkt_wsched the
-result payload, the pinning references and the bound on how often the
-rotating lane order lets a waiting miss be passed, in dkt_walk everything
-but the read flags, and around dkt_ctx_epochs the tables, rebinding, scrub
-urgency, the real scrubber and the arrays' own epoch checks. They hold at the
-sizes above only. tb_formal_units runs the three wrappers beside tb_formal at
-larger sizes (four walkers, four pending entries, four lanes and 16 slots,
-WIDTH 16, four epoch registers of three bits) on random stimulus of its own,
-with reset about once in 2,000 cycles, for the same cycles and seeds.
-
-Planted faults in copies of the units were caught: mutant rows M02 and M31
-of the mutant table fail OwnerIsLive and OwnedExact, an issue register that
-sends its request again after the handshake fails OneOpenPerRequester and
-AnswerAwaited, floors loaded from the current epoch instead of the snapshot
-fail SnapshotInWindow and LiveWithinWindow, and a used bit that notes
-never set fails CurrentLiveIsUsed. The units' own copies were shown to fire
-in the unit testbenches on planted faults in copies of the RTL, one fault at
-a time. Owned slots that a result never releases fail OwnedExact, and a
-walker key loaded with the page of the oldest pending entry fails
-OwnerKeyMatches, each as the first error of dv/unit/wsched merge_random on
-seeds 1 and 2. Mutant row M31 also fails OwnedExact first in that test. An
-issue register that sends its request again fails OneReadPerId first in
-dv/unit/walk stress on all five seeds. With the error limit raised
-(``+verilator+error+limit``), the same run shows it on the AR, VS walk cache
-and G-TLB request ports, beside OneOpenPerRequester. A sweep snapshot loaded
-again at every fence apply stays inside the window, so SnapshotInWindow and
-NoAdvanceOntoFloor stay quiet. The testbench of dv/unit/ctx stops that fault
-first, with the scrubber not urgent while a window is half used, and with
-the error limit raised NoAdvanceOntoLive fails in floor_block, starved
-(seeds 15 and 16) and evict_blocked. The whole of
-``make formal`` takes about four and a half minutes with JOBS=2, most of it
-the three dkt_wsched sizes and the larger dkt_ctx_epochs size.
+   * - Wrapper
+     - Environment and reference
+   * - dkt_wsched
+     - A lane holds its miss until it is accepted and offers a slot only
+       when no other lane offers it and the unit does not own it. Misses
+       carry one page bit and one context bit, so four keys meet often. A
+       walker is busy from its start until some time after its result, gives
+       a result only while busy and not yet answered, and refuses
+       attachments at random while busy, as a poisoned walker does. The
+       result payload is zero. In the unit, a slot is owned from the cycle
+       after its miss handshake at a lane until the cycle after a result
+       broadcast names it, and its key is the context index and page of that
+       miss.
+   * - dkt_walk_issue
+     - The read flags of each walker (``want_read``, ``wait_read`` and the
+       poison) are rebuilt with the equations of dkt_walk, and the step
+       pipeline is a free input that asks for a read only while the walker
+       has none wanted or waiting, which dkt_walk checks in simulation with
+       OneStepAtATime. The memory answers any open read after any delay and
+       in any order. In the unit, the requester named by ``taken_o`` is
+       recorded with the output register, a send opens it and an answer with
+       its index closes it. In dkt_walk the index is the walker number, which
+       is also the ARID, and the same checks also run on the VS walk cache
+       and G-TLB request ports, with the cache response as the answer.
+   * - dkt_ctx_epochs
+     - One SRAM entry of one watched register stands for every entry of
+       every register, because the register is chosen freely while no entry
+       is watched and no sweep runs. The entry is written by a fill whose
+       note is current, can be overwritten or evicted at any time, and is
+       removed by a sweep that finds its epoch stale when it visits the
+       entry's set. Sweeps run one at a time and end only after visiting the
+       entry at least once. A fence applies only while ``block_o`` is low.
+       The arrays drop a fill whose epoch moved before its write, so the
+       entry is live from its note on. In the unit, each register keeps the
+       set of epoch values that an SRAM entry may still hold. A current fill
+       note adds the current value, and a sweep keeps only the values that
+       were current at some cycle from its start to its done.
 
 Shootdown link and tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The link proof (dkt_sdn_link_formal) connects one dkt_sdn_link_tx to one
 dkt_sdn_link_rx, flits one way and credit pulses the other, through LATENCY
-register stages in each direction. Both ends and the wire share one reset,
-as the instances of a tree do. The sender is offered free response flits
-(DONE or HOLD) and request flits (APPLY), each with two free tag bits, and
-the receive buffer is popped on a free input, so the request consumer can
-stall for ever. The wrapper counts per class the credits that the sender
-holds, the flits sent and not yet consumed and the credit pulses on their
-way back, and keeps a reference queue of the flits in flight in each class.
+register stages in each direction, with one reset for both ends and the
+wire. The sender is offered free response flits (DONE or HOLD) and request
+flits (APPLY), each with two free tag bits, and the receive buffer is popped
+on a free input, so the request consumer can stall for ever. The wrapper
+counts per class the credits that the sender holds, the flits sent and not
+yet consumed and the credit pulses on their way back, and keeps a reference
+queue of the flits in flight in each class.
 
-The tracker proof (dkt_sdn_track_formal) gives dkt_sdn_track only what a
-tree can give: a push while the table is not full, a local completion for a
-live apply of another origin that has not yet completed, an ack from a
-present child for the next apply that the child has not acked, and a done
-from the parent for the next acked apply. Acks and dones carry the origin
-and tag of the apply they name. Own completions, readies and the straps are
-free, and the straps change only in reset. A reference table holds the live
-applies oldest first, with the slot each was given and whether its local
-apply is complete, and counts how many of them have been acked up, done by
-the parent, acked by each child and done to each child. An absent child is
-left out of every condition, so a property that holds with it absent shows
-that it is never waited for.
+The tracker proof (dkt_sdn_track_formal) gives dkt_sdn_track only what a tree
+can give: a push while the table is not full, a local completion for a live
+apply of another origin that has not yet completed, an ack from a present
+child for the next apply that the child has not acked, and a done from the
+parent for the next acked apply. Acks and dones carry the origin and tag of
+the apply they name. Own completions, readies and the straps are free, and
+the straps change only in reset. A reference table holds the live applies
+oldest first, with the slot each was given and whether its local apply is
+complete, and counts how many have been acked up, done by the parent, acked
+by each child and done to each child. An absent child is left out of every
+condition, so a property that holds with it absent shows that it is never
+waited for.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 18 14 12 16
+   :widths: 50 20 30
 
    * - Property
      - Module
      - Sizes
-     - Mode
-     - Result
    * - A flit is sent only while the sender holds a credit of its class, the
        sender's counter equals the reference count and never exceeds the
        credit count, only sent flits are consumed, and credits held, flits
@@ -1988,124 +1826,139 @@ that it is never waited for.
        CreditsConserved)
      - dkt_sdn_link_tx, dkt_sdn_link_rx
      - CREDITS 2 with LATENCY 0, 3 with 1, and 4 with 2
-     - prove, unbounded
-     - pass
    * - Exactly one credit pulse of the class comes back in the cycle after
        each consumed flit (CreditOncePerFlit)
      - dkt_sdn_link_rx
      - as above
-     - prove, unbounded
-     - pass
    * - Response ready exactly while a response credit is held, whatever the
        request side does, and request ready exactly while a request credit
-       is held and no response is offered (RspReadyExact, ReqReadyExact).
-       A response waits at most ``2 * LATENCY + 3 - CREDITS`` cycles, and
-       not at all when the credits cover the round trip (RspWaitBounded). A bound
-       one cycle lower fails at every size, so the bound is exact.
+       is held and no response is offered (RspReadyExact, ReqReadyExact). A
+       response waits at most ``2 * LATENCY + 3 - CREDITS`` cycles, and not
+       at all when the credits cover the round trip (RspWaitBounded). A
+       bound one cycle lower fails at every size, so the bound is exact.
      - dkt_sdn_link_tx, dkt_sdn_link_rx
      - as above
-     - prove, unbounded
-     - pass
    * - The receive buffer never overflows and holds a request exactly when
        one has arrived and not been popped, and each class delivers its
-       flits in the order sent (BufferRoom, BufferExact, ReqInOrder,
-       RspInOrder). Message, hold and tag bits are compared.
+       flits in the order sent, message, hold and tag bits compared
+       (BufferRoom, BufferExact, ReqInOrder, RspInOrder)
      - dkt_sdn_link_rx
      - as above
-     - prove, unbounded
-     - pass
    * - The table holds exactly the reference's live applies, slot by slot
        from the oldest, every pointer is the reference count from the
-       oldest, a push gets a slot that no live apply holds, and the table
-       is full exactly when DEPTH applies are live (TableExact,
-       PointersExact, SlotUnused, FullExact)
+       oldest, a push gets a slot that no live apply holds, and the table is
+       full exactly when DEPTH applies are live (TableExact, PointersExact,
+       SlotUnused, FullExact)
      - dkt_sdn_track
      - DEPTH 2 and 4, two children, every strap setting
-     - prove, k-induction of length 6
-     - pass
    * - An ack is offered exactly when the oldest unacked apply has completed
        locally (the own fence's completion for an own apply) and every
        present child has acked it, never at the root, and names that apply
        (AckExact, AckInOrder)
      - dkt_sdn_track
      - as above
-     - prove, k-induction of length 6
-     - pass
    * - A done is offered to a child exactly while the child is present and
        has had fewer dones than the applies done at this instance (acked at
        the root, done by the parent elsewhere), and names the next one
        (DoneExact, DoneInOrder)
      - dkt_sdn_track
      - as above
-     - prove, k-induction of length 6
-     - pass
    * - The origin is answered exactly once per own apply, at the root when
        it is acked and elsewhere when its done arrives, with its tag
        (AnswerExact, AnswerTag)
      - dkt_sdn_track
      - as above
-     - prove, k-induction of length 6
-     - pass
    * - The unit's own pointer order assertions (PointerOrder,
        ChildPointerOrder)
      - dkt_sdn_track
      - as above
-     - prove, k-induction of length 6
-     - pass
 
-The link proofs run abc pdr. The tracker proofs run smtbmc with yices as
-k-induction of length 6. TableExact and PointersExact make the properties
-inductive within six cycles, which closes in seconds, while abc pdr took
-minutes at DEPTH 4. Both units take their size as a parameter (CREDITS of the link ends,
-DEPTH of the tracker) that defaults to the package value, so the design is
+The link proofs pass unbounded with abc pdr. The tracker proofs pass as
+k-induction of length 6 with smtbmc and yices, because TableExact and
+PointersExact make the properties inductive within six cycles, which closes
+in seconds where abc pdr took minutes at DEPTH 4. CREDITS of the link ends
+and DEPTH of the tracker default to the package values, so the design is
 unchanged at default sizes.
 
-The properties that a unit can state alone are also assertions in the unit,
-and run in dv/unit/sdn and both top-level testbenches.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Module
-     - Assertions
-   * - dkt_sdn_link_tx
-     - CreditNoUnderflow, CreditNoOverflow, CreditInRange, RspNotBehindReq
-   * - dkt_sdn_link_rx
-     - ReqBufferNoOverflow, ReqCreditPerPop, RspCreditPerArrival
-   * - dkt_sdn_track
-     - TableNoOverflow, AckBehindWrite, DoneBehindAck, ChildAckOrder,
-       ChildDoneOrder, DoneOnlyPresent, and the checks of the tracker's
-       inputs (AckHasApply, AckInOrder, DoneHasAck, DoneInOrder, PushNotFull,
-       LocalDoneLive)
-
 The properties that need the reference run as concurrent assertions in
-tb_formal, which drives three links (CREDITS 2 with LATENCY 0, 3 with 1, and
-4 with 2) and four trackers (DEPTH 2 at the root with both children, DEPTH 4
-with one child, DEPTH 4 with none, and DEPTH 32 with both) from tb_formal_sdn.
+tb_formal_sdn, which drives three links (CREDITS 2 with LATENCY 0, 3 with 1,
+and 4 with 2) and four trackers (DEPTH 2 at the root with both children,
+DEPTH 4 with one child, DEPTH 4 with none, and DEPTH 32 with both). The
+properties that a unit can state alone are assertions in the unit and run in
+dv/unit/sdn and both top-level testbenches.
+
+================  ==========================================================
+Module            Assertions
+================  ==========================================================
+dkt_sdn_link_tx   CreditNoUnderflow, CreditNoOverflow, CreditInRange,
+                  RspNotBehindReq
+dkt_sdn_link_rx   ReqBufferNoOverflow, ReqCreditPerPop, RspCreditPerArrival
+dkt_sdn_track     TableNoOverflow, AckBehindWrite, DoneBehindAck,
+                  ChildAckOrder, ChildDoneOrder, DoneOnlyPresent, and the
+                  input checks AckHasApply, AckInOrder, DoneHasAck,
+                  DoneInOrder, PushNotFull and LocalDoneLive
+================  ==========================================================
 
 These proofs leave out the following:
 
-- One link with a reset shared by both ends. Resetting one end alone is not
-  supported by the interface and is not covered.
-- Flit fields other than message, hold and tag are zero in the link proof.
-  The data path of the receive buffer is covered by the FIFO proof.
+- A reset of one end of a link alone, which the interface does not
+  support.
+- Flit fields other than message, hold and tag, which are zero in the link
+  proof. The data path of the receive buffer is covered by the FIFO proof.
 - Progress of the request class. Requests wait behind responses by design,
   and a sender that offers a response in every cycle can hold requests back.
 - The choice among hold changes, acks and dones in dkt_sdn_tree, and the
   own-completion bits and tags that dkt_sdn_tree keeps, which the tracker
   proof takes as free inputs.
-- The tracker's default DEPTH of 32, which runs only in tb_formal, and any
-  child count other than two.
+- The tracker's default DEPTH of 32, which runs only in tb_formal_sdn, and
+  any child count other than two.
 - The behaviour of the neighbours. The tracker proof assumes acks and dones
   that name outstanding applies in order. The unit asserts that in
   simulation, and nothing proves it across instances.
 
-A planted fault in a copy of each unit was caught by its proof: a response
-ready that also waits for the request side, a request credit returned on
-arrival instead of on the pop, an ack that waits for an absent child, a
-done offered to an absent child, and a table slot freed before the done of
-the second child. These were run by hand and are not part of the target.
+Planted faults
+~~~~~~~~~~~~~~
+
+Each fault below was planted in a copy of the RTL, run by hand and not as
+part of ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Fails
+   * - FIFO read pointer wrapping to one
+     - dkt_fifo proof
+   * - Age matrix ordering simultaneous allocations the other way round
+     - dkt_age_matrix proof
+   * - Mutant rows M02 and M31
+     - OwnerIsLive and OwnedExact. M31 also fails OwnedExact first in
+       dv/unit/wsched merge_random.
+   * - Owned slots that a result never releases, and a walker key loaded
+       with the page of the oldest pending entry
+     - OwnedExact and OwnerKeyMatches in the unit, each as the first error
+       of dv/unit/wsched merge_random on seeds 1 and 2
+   * - An issue register that sends its request again after the handshake
+     - OneOpenPerRequester and AnswerAwaited in the proof, and OneReadPerId
+       first in dv/unit/walk stress on seeds 6, 7, 12, 21 and 22. With
+       ``+verilator+error+limit`` raised, the same run shows it on the AR, VS
+       walk cache and G-TLB request ports, beside OneOpenPerRequester.
+   * - Floors loaded from the current epoch instead of the snapshot
+     - SnapshotInWindow and LiveWithinWindow
+   * - A used bit that notes never set
+     - CurrentLiveIsUsed
+   * - A sweep snapshot loaded again at every fence apply
+     - no proof (the snapshot stays in the window). dv/unit/ctx stops it
+       first, with the scrubber not urgent while a window is half used, and
+       with the error limit raised NoAdvanceOntoLive fails in floor_block,
+       starved (seeds 15 and 16) and evict_blocked.
+   * - A response ready that also waits for the request side, a request
+       credit returned on arrival instead of on the pop
+     - dkt_sdn_link proof
+   * - An ack that waits for an absent child, a done offered to an absent
+       child, a table slot freed before the done of the second child
+     - dkt_sdn_track proof
 
 Mutants
 -------
@@ -2113,28 +1966,30 @@ Mutants
 Each row of ``dv/mutants/table.tsv`` is a deliberate one-line fault in the
 RTL, given as the old and new text of the line and the test that must fail
 on it. ``make mutants`` applies every enabled row to its own copy of the
-repository, never to the product, and a row counts as killed only when its
-test fails there after passing unmutated. A build error, a wall-clock
-time-out or a test that fails unmutated fails the target. A testbench's own
-cycle watchdog is a failure of the test and counts as a kill.
+repository, and a row counts as killed only when its test fails there after
+passing unmutated. A build error, a wall-clock time-out or a test that fails
+unmutated fails the target. A testbench's own cycle watchdog is a failure of
+the test and counts as a kill.
 
 The table holds 36 rows, all enabled. Thirty were drawn by
 ``scripts/draw_mutants``, which picks lines at random across the units, half
 of them in control logic, and a fault for each from a fixed list of
 operators. M30 left the table because it does not build, and M31 was drawn
-in its place. M16, M17 and M19 are proved equivalent by eqy, and the README
-lists the sizes of those proofs.
+in its place. M16, M17 and M19 are equivalent, proved by eqy, and the README
+gives the sizes of those proofs. In the ``bash .ci/run`` of commit 1e11668,
+``make mutants`` killed 33 rows, proved M16 equivalent and waived M17 and
+M19.
 
-Rows M32 to M37 were placed by hand on lines that changed after the draw, and
-are not part of the drawn sample. Each one plants a plausible design error
-and is killed by a unit test. The first error of each run is given below,
-and for M36 and M37, where an assertion of the RTL stops the run, the first
-error of the testbench's own checks is taken from a rerun of the same model
-with ``+verilator+error+limit+100000``.
+Rows M32 to M37 were placed by hand on lines that changed after the draw and
+are not part of the drawn sample. Each plants a plausible design error and
+is killed by a unit test. The first error of each run is given below. For
+M36 and M37, where an assertion of the RTL stops the run, the first error of
+the testbench's own checks is taken from a rerun with
+``+verilator+error+limit+100000``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 20 30 16 26
+   :widths: 7 20 30 16 27
 
    * - Row
      - Line
@@ -2145,8 +2000,8 @@ with ``+verilator+error+limit+100000``.
      - dkt_sdn, grant eligibility
      - A fence is granted in the cycle of an eviction request.
      - sdn evict_withhold, seed 16
-     - The testbench reports a grant beside an eviction request at cycle 6,
-       then NoGrantForEviction fires.
+     - A grant beside an eviction request at cycle 6, then
+       NoGrantForEviction.
    * - M33
      - dkt_ctx_resolve, evict_stalled
      - The eviction request is raised when the second fence stage is free
@@ -2159,48 +2014,45 @@ with ``+verilator+error+limit+100000``.
      - The alive flop resets to 1, so the resolve ready follows a request
        held across reset.
      - ctx reset_traffic, seed 21
-     - The testbench sees an output active during reset.
+     - An output active during reset.
    * - M35
      - dkt_sdn_relookup, at_limit
      - The relookup hold is decoded from the registered count, one cycle
        late.
      - sdn relookup, seed 15
      - The hold is low in the cycle after the third lookup of one slot
-       (cycle 7), then HoldMatchesCounts fires.
+       (cycle 7), then HoldMatchesCounts.
    * - M36
      - dkt_wsched_merge, free-entry count
      - The count of free entries below an entry wraps at 8 instead of
        saturating at LANES.
      - wsched merge_random, seeds 1 and 2
-     - FreeGrantOneHot fires at cycle 5. The testbench finds 8 pending
-       references against 4 in its model at cycle 7.
+     - FreeGrantOneHot at cycle 5. The testbench finds 8 pending references
+       against 4 in its model at cycle 7.
    * - M37
      - dkt_walk_step, check_read
      - A VS read step is not presented to dkt_pte as valid, so the walk
        decides on the previous PTE result.
      - walk count, seed 1
-     - PteStageAligned fires at cycle 52. The testbench sees a wrong read
-       address at cycle 55.
+     - PteStageAligned at cycle 52. The testbench sees a wrong read address
+       at cycle 55.
 
-Each placed row was run alone with ``scripts/run_mutants --only``, JOBS=2
-and ccache disabled, on a machine shared with other builds. The mutated
-build took 27 s to 52 s (M32 27 s, M33 47 s, M34 52 s, M35 28 s, M36 33 s,
-M37 51 s), and every test run took under a second except evict_fence_stream
-(7 s). A whole ``make mutants`` with these rows has not been run.
+Run alone with ``scripts/run_mutants --only``, JOBS=2 and ccache disabled on
+a shared machine, the mutated builds of M32 to M37 took 27 s, 47 s, 52 s,
+28 s, 33 s and 51 s, and every test run took under a second except
+evict_fence_stream (7 s).
 
 Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` and checks
 the cover points of this plan. Every model that ``make test`` builds counts
-line, branch and cover-property coverage of ``rtl/`` (``dv/coverage/rtl_only.vlt``
-keeps the testbench free of counters), and each run writes its data file
-beside its log. The target selects the runs named in ``dv/coverage/runs``,
-builds in the same folders as ``make test`` (no cost when the sources have
-not changed), takes the data of every selected run that the last
-``make test`` passed on that model, runs only the others, and merges the data
-with verilator_coverage. The script counts the points that fall in ``rtl/``,
-by unit.
+line, branch and cover-property coverage of ``rtl/``
+(``dv/coverage/rtl_only.vlt`` keeps the testbench free of counters), and the
+target merges the data of the runs named in ``dv/coverage/runs`` with
+verilator_coverage and counts the points that fall in ``rtl/`` by unit. How
+it reuses the runs of ``make test`` is given in the build and test flow
+document.
 
 .. list-table::
    :header-rows: 1
@@ -2209,32 +2061,29 @@ by unit.
    * - Folder
      - Runs
    * - dv/unit/ctx, sdn, wsched, wc, lib
-     - Every line of the tests file.
+     - every line of the tests file
    * - dv/unit/walk
-     - restart, which checks a poison at each walk step, and gtlb_implicit,
-       which reaches a G-TLB hit that denies the implicit read of a VS table.
+     - restart (a poison at each walk step) and gtlb_implicit (seed 24, a
+       G-TLB hit that denies the implicit read of a VS table)
    * - dv/tb
-     - epoch_wrap (seed 1), fence_burst, reset_walks (seed 1), random on its
-       20,000-request line, reset, fence_random (seed 1), smoke, modes,
-       corners, merge, same_page, asid_zero (seed 1), l1_hit_rate,
-       l2_hit_latency, walk_reads, and the fence tests fence_take_effect,
-       fence_sweep, fence_all_cores, fence_split, fence_poison,
-       fence_corners and fence_stream.
+     - epoch_wrap 1, fence_burst, reset_walks 1, random 5 (20,000
+       requests), reset, fence_random 1, smoke, modes, corners, merge,
+       same_page, asid_zero 1, l1_hit_rate, l2_hit_latency, walk_reads,
+       fence_take_effect, fence_sweep, fence_all_cores, fence_split,
+       fence_poison, fence_corners and fence_stream
    * - dv/tree
-     - Every line of the tests file, so the tree paths of dkt_sdn are counted
-       where the four-instance testbench runs them.
+     - every line of the tests file, so the tree paths of dkt_sdn are
+       counted where the four-instance testbench runs them
 
-The other lines of ``dv/tb`` and ``dv/unit/walk`` are not selected. Their
-runs are counted by ``make test`` as well, but the selection is the set
-whose figures this plan reports.
+The other lines of ``dv/tb`` and ``dv/unit/walk`` are not selected.
 
 Verilator places a line point on each block of procedural code (always
 blocks, functions, case arms) and a branch point on each arm of an if or a
 conditional operator. The line figure counts the source lines those blocks
 span, so continuous assignments and declarations carry no point. A point is
 covered when any instance in any build reaches it. The data file is written
-only at $finish, so a run that stops on an error adds nothing, and a run
-that fails as a listed known issue is not counted.
+only at $finish, so a run that stops on an error adds nothing, and a run that
+fails as a listed known issue is not counted.
 
 The target fails when any of the following holds:
 
@@ -2252,158 +2101,137 @@ point to ``coverage/missed.txt`` in the build folder, with annotated sources
 in ``coverage/annotated``.
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv`` by file and source
-text, so each follows its line when the file changes. Every point on that
-line is left out, and the script prints each exclusion with its reason.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Line
-     - Reason
-   * - dkt_l2_pkg, the three case arms of l2_page
-     - Verilator 5.052 places the counter of a case arm that holds only a
-       return after the return statement, so the arm reads zero even when it
-       is taken. The function block counts its calls.
+text, so each follows its line when the file changes, and the script prints
+each with its reason. Every point on an excluded line is left out. The only
+exclusions are the three case arms of ``l2_page`` in dkt_l2_pkg, because
+Verilator 5.052 places the counter of a case arm that holds only a return
+after the return statement, so the arm reads zero even when it is taken. The
+function block counts its calls.
 
 Results
 ~~~~~~~
 
-The figures below come from the ``make coverage`` of one ``bash .ci/run``
-on a clean clone of commit 1e11668, 132 runs, all passing. The target
-reported them as met.
+The figures come from the ``make coverage`` of one ``bash .ci/run`` on a
+clean clone of commit 1e11668, 132 runs, all passing. The target reported
+them as met. The test lists and ``dv/coverage`` are the same on the commit of
+this document.
 
-.. list-table::
-   :header-rows: 1
+=========  ============  =======  ==========  =======
+Unit       Lines         Share    Branches    Share
+=========  ============  =======  ==========  =======
+ctx        174 of 174    100.0%   104 of 104  100.0%
+dkt_top    17 of 17      100.0%   11 of 12    91.7%
+l1         110 of 110    100.0%   140 of 140  100.0%
+l2         264 of 264    100.0%   115 of 116  99.1%
+lib        66 of 66      100.0%   40 of 42    95.2%
+pte        13 of 13      100.0%   6 of 6      100.0%
+scrub      15 of 15      100.0%   14 of 14    100.0%
+sdn        115 of 115    100.0%   106 of 106  100.0%
+walk       277 of 277    100.0%   96 of 96    100.0%
+wc         174 of 174    100.0%   113 of 114  99.1%
+wsched     70 of 70      100.0%   54 of 54    100.0%
+total      1295 of 1295  100.0%   799 of 804  99.4%
+=========  ============  =======  ==========  =======
 
-   * - Unit
-     - Lines
-     - Share
-     - Branches
-     - Share
-   * - ctx
-     - 174 of 174
-     - 100.0%
-     - 104 of 104
-     - 100.0%
-   * - dkt_top
-     - 17 of 17
-     - 100.0%
-     - 11 of 12
-     - 91.7%
-   * - l1
-     - 110 of 110
-     - 100.0%
-     - 140 of 140
-     - 100.0%
-   * - l2
-     - 264 of 264
-     - 100.0%
-     - 115 of 116
-     - 99.1%
-   * - lib
-     - 66 of 66
-     - 100.0%
-     - 40 of 42
-     - 95.2%
-   * - pte
-     - 13 of 13
-     - 100.0%
-     - 6 of 6
-     - 100.0%
-   * - scrub
-     - 15 of 15
-     - 100.0%
-     - 14 of 14
-     - 100.0%
-   * - sdn
-     - 115 of 115
-     - 100.0%
-     - 106 of 106
-     - 100.0%
-   * - walk
-     - 277 of 277
-     - 100.0%
-     - 96 of 96
-     - 100.0%
-   * - wc
-     - 174 of 174
-     - 100.0%
-     - 113 of 114
-     - 99.1%
-   * - wsched
-     - 70 of 70
-     - 100.0%
-     - 54 of 54
-     - 100.0%
-   * - total
-     - 1295 of 1295
-     - 100.0%
-     - 799 of 804
-     - 99.4%
+All four cover properties of the RTL (FourLaneMerge, QueueFullBackpressure,
+AttachOnBroadcast and AttachWhileMoving in dkt_wsched) are reached, and
+every cover point is hit. The five missed points are branches and are not
+excluded: the saturation arms of the age counters of the L2 bank and G-TLB
+arbiters (three points), the R-stall count of dkt_top (R ready was never low
+while a read was open) and the last fallback of the 1G array's victim
+choice.
 
-All four cover properties of dkt_wsched are reached, and every cover point
-of this plan is hit.
+gtlb_implicit reaches the four lines of the walker step for a G-TLB hit on
+the implicit read of a VS table whose G-stage leaf denies that read. It maps
+a guest page that holds a VS table as a data page too, makes the page's
+G-stage leaf execute-only under a G-stage fence, and walks the data page,
+which puts that leaf in the G-TLB. A walk through the table then hits the
+leaf and must end there, with the implicit guest-page fault of the reference
+walk. Each of its 30 cases, at every VS level below the root of Sv39 and
+Sv48 over Sv39x4 and Sv48x4, takes that hit. With the permission test of that
+hit removed in a copy of the RTL, the walk goes on to read the table and
+gtlb_implicit fails.
 
-The five points still missed are listed in ``coverage/missed.txt`` and are
-not excluded. All are branches: the saturation arms of the age counters of
-the L2 bank and G-TLB arbiters (three points), the R-stall count of dkt_top
-(R ready was never low while a read was open) and the last fallback of the 1G
-array's victim choice. The four lines of the walker step for a G-TLB hit on
-the implicit read of a VS table whose G-stage leaf denies that read were
-missed on commit b28026a, after ``dv/unit/walk restart`` stopped drawing
-identity contexts, and are reached again.
-
-The selection now also runs ``dv/unit/walk gtlb_implicit`` (seed 24) for
-those lines. It maps a guest page that holds a VS table as a data page too,
-makes the page's G-stage leaf execute-only under a G-stage fence, and walks
-the data page, which puts that leaf in the G-TLB. A walk through the table
-then hits the leaf and must end there, with the implicit guest-page fault of
-the reference walk. Each of its 30 cases, at every VS level below the root
-of Sv39 and Sv48 over Sv39x4 and Sv48x4, takes that hit. With the permission
-test of that hit removed in a copy of the RTL, the walk goes on to read the
-table and gtlb_implicit fails. The coverage data of this run alone shows the
-four lines reached, and so does the selection above. The testbenches also
-flip some ready inputs for one time unit before each sample to check that no
-output depends on them combinationally (see the port checks), and the
-coverage counters also count the logic evaluated then.
-
-Run time
-~~~~~~~~
-
-``make coverage`` builds nothing and runs nothing when the last
-``make test`` built the same sources and passed every selected run. It took
-2 seconds in the CI run above.
+``make coverage`` builds and runs nothing when the last ``make test`` built
+the same sources and passed every selected run. It took 2 seconds in the CI
+run above.
 
 Cover points
-------------
+~~~~~~~~~~~~
 
 Each cover point is checked by the test that measures it, which fails when
 the point is not reached, or by a cover property of the RTL.
-``dv/coverage/points.tsv`` names the test or property of every point, and
 ``make coverage`` fails when the test did not pass in its run or the
 property was not reached.
 
-* Every mode combination, every leaf size at each stage, every structural
-  fault kind at each stage (modes, corners).
-* A merged miss with different access types (merge), a four-lane merge in
-  one cycle and a full pending queue (the FourLaneMerge and
-  QueueFullBackpressure properties of dkt_wsched).
-* A walk poisoned at each step (dv/unit/walk restart), a parked fence
-  unblocked by a sweep (dv/unit/ctx floor_block), a 512-fence burst
-  (dv/unit/ctx burst512).
-* Reset in mid-traffic and a request in the first cycle after reset (reset),
-  and reset with at least eight reads outstanding (reset_walks).
-* Exactly one L2 lookup for a burst of misses to one page (same_page), a pair
-  of ASID 0 misses on two roots accepted in the same cycle (asid_zero), four
-  wraps of one VMID's VS epoch (epoch_wrap).
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
 
-Not yet run
+   * - Point
+     - Test or property
+     - Case
+   * - modes
+     - dv/tb modes
+     - every mode combination with every leaf size at each stage
+   * - fault_kinds
+     - dv/tb corners
+     - every structural fault kind at each stage, and the corner cases of the requirements
+   * - merge_access
+     - dv/tb merge
+     - a merged miss with different access types
+   * - four_lane_merge
+     - FourLaneMerge
+     - four misses merged in one cycle
+   * - queue_full
+     - QueueFullBackpressure
+     - a full pending-miss queue holding a bank
+   * - poison_steps
+     - dv/unit/walk restart
+     - a walk poisoned at each step and restarted
+   * - park_sweep
+     - dv/unit/ctx floor_block
+     - a parked fence unblocked by a sweep
+   * - burst
+     - dv/unit/ctx burst512
+     - 512 fences on one VMID with fills between
+   * - reset_traffic
+     - dv/tb reset
+     - reset in mid-traffic and a request in the first cycle after it
+   * - reset_reads
+     - dv/tb reset_walks
+     - reset with at least eight reads outstanding
+   * - one_lookup
+     - dv/tb same_page
+     - one L2 lookup for a burst of misses to one page
+   * - asid_zero
+     - dv/tb asid_zero
+     - two ASID 0 misses on different roots accepted in the same cycle
+   * - epoch_wrap
+     - dv/tb epoch_wrap
+     - four wraps of one VMID's VS epoch
+
+Not checked
 -----------
 
-``make pnr`` has not yet laid out every unit on one commit (see the README).
-``make coverage``
-leaves out the lines of ``dv/tb`` and ``dv/unit/walk`` that its run list does
-not name.
-
-The README's known issues list names every test that fails and why.
+* No test parks a fence on an epoch floor at the top level, so that meeting
+  rests on dv/unit/ctx floor_block (see Epoch floor at the top level).
+* The G-TLB probe room is not tapped, so only the admission run bounds it.
+  The wait for four parked fences (2 x 1,542 cycles and retries 27 cycles
+  apart) is not measured, and the admission check skips the cycles after a
+  park. The eviction wait of one cycle is not told apart from the other
+  reasons at the ports and is part of the 13-cycle run.
+* An eviction in the cycle after a fence handshake cannot be seen at the
+  ports, and meet_context_evict does not show that one happened.
+* That a response flit goes ahead of a request flit cannot be seen at the
+  ports, because they do not show when a flit became ready.
+* A fill that reaches an array in the cycle in which a covering fence takes
+  effect is not checked by the monitors, and the array check counts a fence
+  as effective for writes after t+2 only.
+* meet_fill_set does not show the replacement of a live entry of the same
+  key, because the merge of duplicate misses leaves no way to make two walks
+  fill one key from the ports.
+* No test checks that a core keeps accepting translation responses while its
+  own fence is outstanding (fence models, rule 4).
+* ``make coverage`` leaves out the lines of ``dv/tb`` and ``dv/unit/walk``
+  that its run list does not name.
