@@ -2,6 +2,7 @@
 rtl/dkt_pkg.sv
 rtl/l2/dkt_l2_pkg.sv
 dv/tb/tb_lint.vlt
+dv/tb/tb_rules.vlt
 dv/gate/gate.vlt
 --output-split-cfuncs 3000
 +incdir+dv/tb
@@ -12,5 +13,6 @@ dv/tb/tb_arrays.c
 -CFLAGS -DDKT_MODEL_NO_MAIN
 dv/tb/tb_dut_if.sv
 dv/tb/tb_pkg.sv
+dv/tb/tb_rules_monitor.sv
 dv/tb/tb_top.sv
 syn/fakeram_models.sv
