@@ -11,9 +11,10 @@ Synthesis
 submodule alone, and times the netlist at 2.6 ns and the slow corner before
 placement. Only data pins are timed, because the reset still fans out
 unbuffered. ``scripts/synth_report`` prints the figures from the flow's
-reports. The last run, on commit 62b5a86, took 49 minutes of synthesis on a
-machine shared with three layout runs and a netlist simulation, with a peak of
-3.4 GB, and its timing step peaked at 4.7 GB. Its RTL has the release read
+reports. The last run, on commit 87d546f, took 62 minutes on three CPUs
+beside two layout runs, and gave the figures of the run on commit 62b5a86
+(49 minutes, a peak of 3.4 GB and 4.7 GB in its timing step), whose RTL is
+the same. Its RTL has the release read
 and the later fixes (the relookup hold, the eviction pause of the fence grant,
 the free-entry count of the walk scheduler, the walker without its bare walk
 and the FIFO without its flush port).
@@ -383,21 +384,20 @@ each unit and of the whole run.
 Unit runs
 ~~~~~~~~~
 
-The README lists the last run of each unit. Nine units were laid out with
-the RTL of the README's commit: dkt_sdn_relookup, dkt_scrub, dkt_wsched,
-dkt_l2_probe and dkt_vswc on commit c1134fc (578 s, 361 s, 1,428 s, 734 s and
-1,029 s, two CPUs each beside the dkt_ctx run), dkt_ctx on commit a489b9a
+The README lists the last run of each unit, every one with the RTL of the
+README's commit. dkt_walk, dkt_l2_collect, dkt_gtlb, dkt_l1_slice and
+dkt_l2_bank ran on commit 87d546f (3,011 s on three CPUs, 2,584 s on two,
+2,098 s and 1,291 s on three, and 3,081 s on four, at most two at once and
+beside a full-size synthesis or make gate). Four of them gave the same
+figures as their runs on older RTL, and dkt_walk came out smaller (29,227
+cells against 29,680). dkt_sdn_relookup, dkt_scrub, dkt_wsched,
+dkt_l2_probe and dkt_vswc ran on commit c1134fc (578 s, 361 s, 1,428 s, 734 s
+and 1,029 s, two CPUs each beside the dkt_ctx run), dkt_ctx on commit a489b9a
 (3,742 s on eight CPUs), dkt_l2_huge on commit 1e11668 (1,235 s on two
-CPUs), dkt_l2_front (see below) and dkt_sdn on commit e5b8b8c. The dkt_sdn run was held before global routing
-while dkt_ctx routed, its script stopped then, and the flow was started again
-from the saved clock tree result. That second part took 2,209 s on eight
-CPUs beside CI. The other five were laid out on older RTL:
-
-- dkt_l2_collect, dkt_gtlb and dkt_l2_bank on commit 3cfe6e7. Their RTL
-  differs from the README's commit in the FIFO's removed flush port (tied low
-  in every instance) and in the expression of the G-TLB lookup age width
-  (the same 4 bits).
-- dkt_l1_slice and dkt_walk on commit 081d8bd, before the release read.
+CPUs), dkt_l2_front (see below) and dkt_sdn on commit e5b8b8c. The dkt_sdn
+run was held before global routing while dkt_ctx routed, its script stopped
+then, and the flow was started again from the saved clock tree result. That
+second part took 2,209 s on eight CPUs beside CI.
 
 ``syn/config.mk`` aims hold repair 2 ps above zero, and 10 ps for dkt_walk,
 dkt_l2_collect, dkt_ctx, dkt_sdn and dkt_l2_front, because routed wires at the fast corner

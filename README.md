@@ -131,7 +131,7 @@ report or report section.
 | Check | What it needs |
 |---|---|
 | `make model` | rumur (installed from apt when the script runs as root) and gcc. Each model is stopped after five minutes, and every one finished within three (`doc/fence_models.rst`). |
-| `make synth` | `FLOW_HOME` set to the flow directory of OpenROAD-flow-scripts. The last full-size run took about two hours and 3.4 GB (`doc/results.rst`). |
+| `make synth` | `FLOW_HOME` set to the flow directory of OpenROAD-flow-scripts. The last full-size run took 62 minutes on three CPUs, and an earlier one peaked at 4.7 GB (`doc/results.rst`). |
 | `make pnr` | `FLOW_HOME`. The block is laid out unit by unit, because about 40,000 cells is what routes on a machine of 24 GB, with `PNR_STREAMS` units (3 by default) at once. `scripts/pnr_report` prints each unit's figures and fails on a missing report or an unparsed line. Each unit's time and the run's are printed, and a whole run has not yet been made. |
 | `make gate` | `FLOW_HOME` for the synthesis of the reduced sizes and the ASAP7 cell models, Icarus Verilog 13 for the flop comparison and the reset check from X, and `/usr/bin/time` (Debian package time). Each smoke run is stopped after an hour, and the time and memory of each step are given in `doc/results.rst`. |
 
@@ -139,9 +139,11 @@ report or report section.
 
 Wall times of `bash .ci/run` on clean clones with an empty HOME, measured on
 earlier commits with fewer tests. The conditions of each run are given in
-`doc/results.rst`. On commit 1e11668, with eight CPUs shared with two layout
-runs, `bash .ci/run` took 1,975 s (make test 1,036 s, make mutants 940 s),
-and the two-CPU time was not measured again. The table below is older.
+`doc/results.rst`. On commit e72ba34, with eight CPUs shared with a layout
+run and `make gate`, `bash .ci/run` took 1,811 s (make test 930 s, make
+mutants 880 s, and make lint 247 s, make elab 450 s and make formal 156 s
+beside make test). The two-CPU time was not measured again. The table below
+is older.
 
 | Target | Eight CPUs | Two CPUs |
 |---|---|---|
@@ -196,7 +198,7 @@ of four instances two hops deep (root, two children, one grandchild).
 
 ### Coverage
 
-Measured by `make coverage` on commit 1e11668 (132 runs of the unit
+Measured by `make coverage` in `bash .ci/run` on commit e72ba34 (132 runs of the unit
 testbenches, every `dv/tree` run and a `dv/tb` subset, merged). The figures by unit are in
 `doc/verification.rst`.
 
@@ -209,8 +211,8 @@ testbenches, every `dv/tree` run and a `dv/tb` subset, merged). The figures by u
 ### Synthesis
 
 Measured by `make synth` at full size, 2.6 ns and the slow corner, before
-placement, printed by `scripts/synth_report`, on commit 62b5a86, whose RTL
-is that of this README's commit. The figures by unit are in
+placement, printed by `scripts/synth_report`, on commit 87d546f, whose RTL
+is that of this README's commit (62 minutes on three CPUs). The figures by unit are in
 `doc/results.rst`.
 
 | Figure | Measured |
@@ -223,14 +225,14 @@ is that of this README's commit. The figures by unit are in
 
 ### Fence models
 
-Measured by `make model` on commit c1134fc, whose models and RTL are those of
+Measured by `make model` on commit 87d546f, whose models and RTL are those of
 this README's commit.
 
 | Figure | Measured |
 |---|---|
 | Models | four, no error |
 | States of the largest model | 1,885,342 |
-| Longest model | 124 seconds |
+| Longest model search | 49 seconds (`dkt_sdn_tree`, 1,015,130 states) |
 
 ### Gate-level check
 
@@ -257,11 +259,11 @@ extracted parasitics. Every unit listed has every net routed and no router
 DRC violation. Cells are standard cells without the physical-only cells. The
 hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk` for the run.
 
-Nine units were laid out with the RTL of this README's commit (on commits
-c1134fc, a489b9a, e5b8b8c and 1e11668, and dkt_l2_front on 4f78157 with the
-configuration of the next commit, whose RTL is the same).
-The other five were laid out on older RTL, listed in `doc/results.rst` with the
-method and the history of each run.
+Every unit was laid out with the RTL of this README's commit: dkt_walk,
+dkt_l2_collect, dkt_gtlb, dkt_l1_slice and dkt_l2_bank on commit 87d546f,
+the others on commits c1134fc, a489b9a, e5b8b8c and 1e11668, and dkt_l2_front
+on 4f78157 with the configuration of the next commit, whose RTL is the same.
+`doc/results.rst` gives the method and the history of each run.
 
 | Unit | RTL | Cells | Setup WC, BC | Hold WC, BC | Hold margin | Result |
 |---|---|---|---|---|---|---|
@@ -274,11 +276,11 @@ method and the history of each run.
 | dkt_l2_huge | this | 8,226 | +918.5, +1,375.5 ps | +19.2, +1.2 ps | 2 ps | pass |
 | dkt_ctx | this | 64,503 | +40.7, +448.7 ps | +66.5, +5.7 ps | 10 ps | pass |
 | dkt_sdn | this | 37,317 | +195.0, +590.4 ps | +70.6, +7.0 ps | 10 ps | pass |
-| dkt_l2_collect | older | 13,639 | +155.9, +551.0 ps | +21.1, +10.3 ps | 10 ps | pass |
-| dkt_l1_slice | older | 20,957 | +372.7, +780.7 ps | +30.9, +0.2 ps | 2 ps | pass |
-| dkt_l2_bank (8 macros) | older | 25,521 | +244.9, +674.9 ps | +55.7, +1.7 ps | 2 ps | pass |
-| dkt_gtlb (8 macros) | older | 26,308 | +71.8, +576.5 ps | +52.5, +1.4 ps | 2 ps | pass |
-| dkt_walk | older | 29,680 | +810.4, +906.6 ps | +63.6, +7.0 ps | 10 ps | pass |
+| dkt_l2_collect | this | 13,639 | +155.9, +551.0 ps | +21.1, +10.3 ps | 10 ps | pass |
+| dkt_l1_slice | this | 20,957 | +372.7, +780.7 ps | +30.9, +0.2 ps | 2 ps | pass |
+| dkt_l2_bank (8 macros) | this | 25,521 | +244.9, +674.9 ps | +55.7, +1.7 ps | 2 ps | pass |
+| dkt_gtlb (8 macros) | this | 26,308 | +71.8, +576.5 ps | +52.5, +1.4 ps | 2 ps | pass |
+| dkt_walk | this | 29,227 | +847.3, +924.0 ps | +50.7, +7.8 ps | 10 ps | pass |
 
 dkt_ctx missed hold at the fast corner by 3.3 ps on two endpoints with a
 margin of 2 ps, and passes with 10 ps. dkt_sdn missed by 1.4 ps on one
@@ -298,10 +300,12 @@ fails on any error that its pattern does not match.
 |---|---|
 | Address fences in the same region | An address fence sends an outstanding translation of its context back for a new lookup when the two addresses share a 1 GiB region under Sv39, or a 512 GiB region under Sv48 or a bare VS stage, whatever their pages. Such relookups count toward the restart hold, so a stream of address fences on other pages of that region can still hold the fences of every core while translations there are outstanding. An address fence on a context that holds split L2 entries advances its epoch and sends back every outstanding translation of the context, and an hfence.gvma with an address does the same for its VMID. Fences on other regions send nothing back (`fence_region`). |
 | Timing before placement | `make synth` times the netlist before placement, with no wire load and with high-fanout nets unbuffered, so a path can come out slower or faster than after placement. The layout of `make pnr` covers the reduced sizes only, unit by unit. |
-| Layout of the whole block | The reduced block is laid out unit by unit, so the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. Five units were laid out on older RTL (see Layout). |
+| Layout of the whole block | The reduced block is laid out unit by unit, so the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. |
 | Flop models of the netlist smoke | Verilator 5.052 turns the sequential UDP tables of the PDK's flop models into blocking assignments, so a flop can take the value that its driving flop takes on the same edge. The Verilator build of the netlist therefore takes its flops from `dv/gate/seq_cells.sv`, which update with nonblocking assignments. Every `make gate` first compares these models with the PDK's in Icarus and fails on a flop of the netlist that has no model. The PDK's flop models run only in the Icarus reset check. A routed netlist has not been simulated. |
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
 | Mutants | Every one of the 36 rows is enabled. Each row is a deliberate one-line fault, applied to a copy of the repository. Thirty rows were drawn at random. M32 to M37 were placed by hand on lines that changed after the draw (the eviction withhold in dkt_ctx_resolve and dkt_sdn, the alive flop of dkt_ctx_resolve, the relookup hold, the free-entry count of the walk scheduler and the PTE valid of the walker step), and each is killed by a unit test (`doc/verification.rst`). In the `bash .ci/run` of commit 1e11668, `make mutants` killed 33 rows, proved M16 equivalent and waived two. Two rows are waived as equivalent, each proved by eqy at reduced sizes (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
+| Broadcast hfence.gvma answered while a covered response waits | `fence_stall_random` seeds 1100 and 1104, run outside the test list, fail, and the two seeds are not yet in the test list. A broadcast hfence.gvma with rs2 x0 (rs1 x0 on seed 1104, a guest physical address on seed 1100) is answered while another core of the instance still holds back a covered translation response, valid since before the fence took effect, of a guest context with a bare G stage (VMID 0) and a 1 GiB page. The held response is accepted after the fence's answer, which breaks the rule of Old answers after retirement (`doc/interface.rst`), so software can see a translation that a completed fence removed. Every address, permission and fault matched the model. The case is not yet cut down or traced in the RTL, and whether a local fence or rs2 naming VMID 0 shows it was not run. |
+| Netlist smoke of `make gate` does not build | The `dv/tb` top instantiates the port rule monitors, which `dv/gate/gate.f` did not list, so the netlist build failed on commit 87d546f. With them listed, Verilator stops on three undriven levels of the monitors' package (`restart_hold`, `last_park`, `cycle`), which the taps drive in the RTL build and which the netlist build leaves out. The last netlist smoke that passed ran on commit 30c80b3, whose RTL is the same. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. A core that holds back the response of such a translation keeps the hold raised until it accepts it. In `bcast_stall`, a leaf whose cores held their responses for 11,240 cycles while broadcasting raised the hold within the stall, and the local fences of the other three instances waited at their ports until the stall ended (up to 11,123 cycles on seed 1). |
 | Fence parked on an epoch floor at the top level | `floor_park` (seeds 1 to 3) steps one context's epoch about 3,930 times in 4,000 fences, one step every 28 cycles with walks that read no memory, while address fences keep one L2 bank probing in 92% of cycles. It fails because no fence is parked. Each step needs a fill from a walk that starts after the fence, and the urgent scrubber moves the floor within 1,541 cycles, so a park needs a step every 12 cycles or less (24 after an idle sweep). `floor_note_park` (seeds 1 to 3) fences on each fill note of the current epoch instead, steps once in about 28 cycles (26 without its checks of the skipped advance) and fails the same way, because two urgent sweeps of 936 to 1,476 cycles each leave too little time for the last 127 steps. A park is shown only by the dkt_ctx unit test `floor_block`. The model binds a parked fence from its retry where the retry can be told apart, otherwise from its answer, and no top-level test changes a table under a parked fence. |
@@ -311,15 +315,18 @@ fails on any error that its pattern does not match.
 
 Release 1.0 has not been signed off. It is signed off on one commit once
 `bash .ci/run` and the four release checks pass there, every feature is
-built, and no known issue above is a data corruption or a hang.
+built, and no known issue above is a data corruption or a hang. The code of
+commit 87d546f passed `bash .ci/run`, `make model`, `make synth` and
+`make pnr`, but the broadcast hfence.gvma answered while a covered response
+waits (Known issues) is a fault of fence ordering, so it is not released.
 
 | Check | Passes when | Last result |
 |---|---|---|
-| `bash .ci/run` | every target passes on a clean clone with an empty HOME | passed on commit 1e11668 (see Times), not run for the release |
-| `make model` | every model finishes without error within five minutes | no error on commit c1134fc |
-| `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 62b5a86 |
-| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | not passed, because five units were laid out on older RTL |
-| `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 30c80b3 |
+| `bash .ci/run` | every target passes on a clean clone with an empty HOME | passed on commit e72ba34, whose code is that of 87d546f (see Times) |
+| `make model` | every model finishes without error within five minutes | no error on commit 87d546f |
+| `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 87d546f |
+| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | every unit passes with the RTL of commit 87d546f (see Layout), run unit by unit |
+| `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | fails (Known issues): on commit 87d546f and on the next commit the flop models, the smoke on the RTL and the reset check pass, and the netlist build of the smoke fails |
 | Known issues | each is fixed, or is neither a data corruption nor a hang | open (see Known issues) |
 
 `make synth` fails on negative setup slack, as `make pnr` does, and on a
