@@ -166,11 +166,11 @@ class tb_stall_watch;
     if (env.vif.core_resp_valid[c] && !env.vif.core_resp_ready[c]) held = 1'b1;
     if (held) held_cycles++;
 
+    // every port's first valid cycle is known before any fence answer of this cycle is judged
     foreach (env.cores[c])
-    if (env.vif.core_resp_valid[c] && (!was_valid[c] || was_taken[c])) begin
-      first_valid[c] = env.cycle;
-      offered(c);
-    end
+    if (env.vif.core_resp_valid[c] && (!was_valid[c] || was_taken[c])) first_valid[c] = env.cycle;
+    foreach (env.cores[c])
+    if (env.vif.core_resp_valid[c] && first_valid[c] == env.cycle) offered(c);
 
     foreach (fences[i])
     if (!fences[i].snapped && env.cycle >= fences[i].handshake + 2) snap(fences[i]);
