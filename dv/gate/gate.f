@@ -1,4 +1,5 @@
 +define+DKT_SMALL
++define+TB_NO_TAPS
 rtl/dkt_pkg.sv
 rtl/l2/dkt_l2_pkg.sv
 dv/tb/tb_lint.vlt

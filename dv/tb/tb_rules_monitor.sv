@@ -15,10 +15,12 @@ package tb_rules_pkg;
   // fences taken ahead of a hold within the fence pipeline and the rotation
   localparam int HOLD_LOOKBACK = 32;
 
+`ifndef TB_NO_TAPS
   // levels tapped inside the block in the single-instance testbench
   logic   restart_hold;
   longint last_park;
   longint cycle;
+`endif
 
   // -2 names the instance, -1 its up port, and 0 or more a down port
   function automatic string port_name(int node, int port);
@@ -45,7 +47,9 @@ module tb_rules_monitor
 ) (
   input  logic   clk,
   tb_dut_if      dut,
+`ifndef TB_NO_TAPS
   input  logic   hold,
+`endif
   output logic   stall,
   output int     fences,
   output int     open_broadcasts,
@@ -233,6 +237,7 @@ module tb_rules_monitor
     foreach (ar_waiting[i]) if (ar_waiting[i] && cycle - ar_first[i] > memory) memory = cycle - ar_first[i];
   endfunction
 
+`ifndef TB_NO_TAPS
   // a core fence refused while nothing else is granted, the hold is low and cores accept
   function automatic void check_admission();
     bit offered = 1'b0;
@@ -256,6 +261,14 @@ module tb_rules_monitor
                     refused_run
                     ));
   endfunction
+`else
+  initial
+    if (ADMISSION)
+      $display(
+          "[rules] instance %0d: fence admission not checked, it needs the restart hold and fence park levels inside the block",
+          NODE
+      );
+`endif
 
   always @(posedge clk) begin
     if (!dut.rst_n) begin
@@ -263,7 +276,9 @@ module tb_rules_monitor
       first_cycle <= 1'b1;
     end else begin
       foreach (handshake_cycle[c]) check_ready(c);
+`ifndef TB_NO_TAPS
       if (ADMISSION) check_admission();
+`endif
       foreach (handshake_cycle[c]) note_core(c);
       check_reads();
       first_cycle <= 1'b0;
@@ -589,13 +604,21 @@ module tb_rules_single
   ) u_core (
     .clk            (clk),
     .dut            (dut),
+`ifndef TB_NO_TAPS
     .hold           (tb_rules_pkg::restart_hold),
+`endif
     .stall          (stall),
     .fences         (fences),
     .open_broadcasts(open_broadcasts),
     .memory         (memory)
   );
 
+`ifdef TB_NO_TAPS
+  initial
+    $display(
+        "[rules] restart hold bound not checked, it needs the restart hold level inside the block"
+    );
+`else
   tb_rules_hold_check u_hold (
     .clk            (clk),
     .rst_n          (dut.rst_n),
@@ -605,4 +628,5 @@ module tb_rules_single
     .open_broadcasts(open_broadcasts),
     .memory         (memory)
   );
+`endif
 endmodule
