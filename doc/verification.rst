@@ -790,6 +790,14 @@ probes (``va_probe_i`` and ``probe_done_o`` of dkt_l2). The tree builds the
 block without the taps, so there the hold is read from the hold flits on the
 links and the admission check is off.
 
+The netlist smoke of ``make gate`` keeps only the checks that read the ports.
+Its file list leaves out the taps and every monitor bound into a unit, because
+the netlist keeps none of the signals that they read, and defines
+``TB_NO_TAPS``, which compiles out the fence admission and restart hold checks
+of ``tb_rules_single`` and prints that they are not checked. The translation
+ready and AXI id rules, the port assertions of tb_top and the comparison with
+the model run on the netlist as on the RTL.
+
 The bounds take M from the run itself, as the longest time from the first
 offer of a read on AR to its beat becoming valid, a read still waiting
 counting with its age. A walk time is 24 x (M + 8) cycles, and the response

@@ -236,9 +236,10 @@ this README's commit.
 
 ### Gate-level check
 
-Measured by `make gate` at the reduced sizes, run whole on commit 30c80b3,
+Measured by `make gate` at the reduced sizes, run whole on commit 0b5f885,
 whose RTL is that of this README's commit. The time and memory of each step
-are given in `doc/results.rst`.
+are given in `doc/results.rst`. The netlist smoke leaves out the checks that
+read signals inside the block (`doc/verification.rst`).
 
 | Figure | Measured |
 |---|---|
@@ -305,7 +306,6 @@ fails on any error that its pattern does not match.
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
 | Mutants | Every one of the 36 rows is enabled. Each row is a deliberate one-line fault, applied to a copy of the repository. Thirty rows were drawn at random. M32 to M37 were placed by hand on lines that changed after the draw (the eviction withhold in dkt_ctx_resolve and dkt_sdn, the alive flop of dkt_ctx_resolve, the relookup hold, the free-entry count of the walk scheduler and the PTE valid of the walker step), and each is killed by a unit test (`doc/verification.rst`). In the `bash .ci/run` of commit 1e11668, `make mutants` killed 33 rows, proved M16 equivalent and waived two. Two rows are waived as equivalent, each proved by eqy at reduced sizes (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
 | Broadcast hfence.gvma answered while a covered response waits | `fence_stall_random` seeds 1100 and 1104, run outside the test list, fail, and the two seeds are not yet in the test list. A broadcast hfence.gvma with rs2 x0 (rs1 x0 on seed 1104, a guest physical address on seed 1100) is answered while another core of the instance still holds back a covered translation response, valid since before the fence took effect, of a guest context with a bare G stage (VMID 0) and a 1 GiB page. The held response is accepted after the fence's answer, which breaks the rule of Old answers after retirement (`doc/interface.rst`), so software can see a translation that a completed fence removed. Every address, permission and fault matched the model. The case is not yet cut down or traced in the RTL, and whether a local fence or rs2 naming VMID 0 shows it was not run. |
-| Netlist smoke of `make gate` does not build | The `dv/tb` top instantiates the port rule monitors, which `dv/gate/gate.f` did not list, so the netlist build failed on commit 87d546f. With them listed, Verilator stops on three undriven levels of the monitors' package (`restart_hold`, `last_park`, `cycle`), which the taps drive in the RTL build and which the netlist build leaves out. The last netlist smoke that passed ran on commit 30c80b3, whose RTL is the same. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. A core that holds back the response of such a translation keeps the hold raised until it accepts it. In `bcast_stall`, a leaf whose cores held their responses for 11,240 cycles while broadcasting raised the hold within the stall, and the local fences of the other three instances waited at their ports until the stall ended (up to 11,123 cycles on seed 1). |
 | Fence parked on an epoch floor at the top level | `floor_park` (seeds 1 to 3) steps one context's epoch about 3,930 times in 4,000 fences, one step every 28 cycles with walks that read no memory, while address fences keep one L2 bank probing in 92% of cycles. It fails because no fence is parked. Each step needs a fill from a walk that starts after the fence, and the urgent scrubber moves the floor within 1,541 cycles, so a park needs a step every 12 cycles or less (24 after an idle sweep). `floor_note_park` (seeds 1 to 3) fences on each fill note of the current epoch instead, steps once in about 28 cycles (26 without its checks of the skipped advance) and fails the same way, because two urgent sweeps of 936 to 1,476 cycles each leave too little time for the last 127 steps. A park is shown only by the dkt_ctx unit test `floor_block`. The model binds a parked fence from its retry where the retry can be told apart, otherwise from its answer, and no top-level test changes a table under a parked fence. |
@@ -317,8 +317,9 @@ Release 1.0 has not been signed off. It is signed off on one commit once
 `bash .ci/run` and the four release checks pass there, every feature is
 built, and no known issue above is a data corruption or a hang. The code of
 commit 87d546f passed `bash .ci/run`, `make model`, `make synth` and
-`make pnr`, but the broadcast hfence.gvma answered while a covered response
-waits (Known issues) is a fault of fence ordering, so it is not released.
+`make pnr`, and its RTL passed `make gate` on commit 0b5f885, but the
+broadcast hfence.gvma answered while a covered response waits (Known issues)
+is a fault of fence ordering, so it is not released.
 
 | Check | Passes when | Last result |
 |---|---|---|
@@ -326,7 +327,7 @@ waits (Known issues) is a fault of fence ordering, so it is not released.
 | `make model` | every model finishes without error within five minutes | no error on commit 87d546f |
 | `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 87d546f |
 | `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | every unit passes with the RTL of commit 87d546f (see Layout), run unit by unit |
-| `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | fails (Known issues): on commit 87d546f and on the next commit the flop models, the smoke on the RTL and the reset check pass, and the netlist build of the smoke fails |
+| `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 0b5f885, whose RTL is that of 87d546f. The netlist smoke runs without the fence admission and restart hold checks and the monitors bound into units, which need signals inside the block. |
 | Known issues | each is fixed, or is neither a data corruption nor a hang | open (see Known issues) |
 
 `make synth` fails on negative setup slack, as `make pnr` does, and on a
