@@ -508,6 +508,77 @@ module dkt_top
   // a walk result's no_fill covers fences up to its load, so the scheduler must not hold it
   `DKT_ASSERT(WalkDoneTakenAtOnce, done_valid |-> done_ready)
 
+  // old answers after retirement
+  // Every apply gets a number. A translation response held on a port at an apply's edge keeps
+  // the number of the first such apply until it is accepted. A core fence is applied at t+2 of
+  // its handshake, or later after a park, so the apply count of t+2 bounds its number from below.
+  logic [31:0] applies_q;
+  logic [NUM_CORES-1:0] fence_req;
+  logic [NUM_CORES-1:0][1:0] fence_req_q;
+  logic [NUM_CORES-1:0][1:0][REQ_ID_W-1:0] fence_req_id_q;
+  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0] fence_open_q;
+  logic [NUM_CORES-1:0][NUM_REQ_IDS-1:0][31:0] fence_apply_q;
+  logic [NUM_CORES-1:0] fence_answer;
+  logic [NUM_CORES-1:0][31:0] answer_apply;
+  logic [NUM_CORES-1:0] held_q;
+  logic [NUM_CORES-1:0][31:0] held_apply_q;
+  logic [NUM_CORES-1:0] answer_over_held;
+  logic [NUM_CORES-1:0] answer_over_drain;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      fence_req[core] = core_req_valid_i[core] && core_req_ready_o[core]
+                     && core_req_i[core].op != OP_TRANSLATE;
+      fence_answer[core] = core_resp_valid_o[core] && fence_open_q[core][core_resp_o[core].id];
+      answer_apply[core] = fence_apply_q[core][core_resp_o[core].id];
+      answer_over_held[core] = 1'b0;
+      answer_over_drain[core] = 1'b0;
+      for (int other = 0; other < NUM_CORES; other++) begin
+        answer_over_held[core] |= fence_answer[core] && held_q[other]
+                               && held_apply_q[other] <= answer_apply[core];
+        answer_over_drain[core] |= fence_answer[core]
+            && applies_q - 32'(drain_open_q[other]) <= answer_apply[core];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      applies_q      <= '0;
+      fence_req_q    <= '0;
+      fence_req_id_q <= '0;
+      fence_open_q   <= '0;
+      fence_apply_q  <= '0;
+      held_q         <= '0;
+      held_apply_q   <= '0;
+    end else begin
+      applies_q <= applies_q + 32'(drain_req);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        fence_req_q[core]    <= {fence_req_q[core][0], fence_req[core]};
+        fence_req_id_q[core] <= {fence_req_id_q[core][0], core_req_i[core].id};
+        if (fence_req_q[core][1]) begin
+          fence_apply_q[core][fence_req_id_q[core][1]] <= applies_q;
+        end
+        if (core_resp_valid_o[core] && core_resp_ready_i[core]) begin
+          fence_open_q[core][core_resp_o[core].id] <= 1'b0;
+          held_q[core] <= 1'b0;
+        end
+        if (fence_req[core]) begin
+          fence_open_q[core][core_req_i[core].id] <= 1'b1;
+        end
+        if (drain_req && resp_wait[core] && !held_q[core] && !fence_answer[core]) begin
+          held_q[core]       <= 1'b1;
+          held_apply_q[core] <= applies_q;
+        end
+      end
+    end
+  end
+
+  // answered only once every translation response held at the fence's edge is accepted, and
+  // every slice has reported the drains up to the fence's own
+  `DKT_ASSERT(FenceAnswerAfterHeldResponses, answer_over_held == '0)
+  `DKT_ASSERT(FenceAnswerAfterDrains, answer_over_drain == '0)
+
   // shootdown credits, counted as the sender of each link direction sees them
   logic [LINKS-1:0] link_send;
   sdn_flit_t [LINKS-1:0] link_flit;

@@ -229,6 +229,34 @@ module dkt_l1_resp
     end
   end
 
+  // The response held on the port at a drain's edge must be accepted before that drain, or a
+  // later one, is reported done. Drains are numbered as requested, and they finish in order.
+  logic [31:0] drains_requested_q;
+  logic [31:0] drains_done_q;
+  logic port_held_q;
+  logic [31:0] port_held_drain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drains_requested_q <= '0;
+      drains_done_q <= '0;
+      port_held_q <= 1'b0;
+      port_held_drain_q <= '0;
+    end else begin
+      drains_requested_q <= drains_requested_q + 32'(drain_req_i);
+      drains_done_q <= drains_done_q + 32'(drain_done_o);
+      if (core_resp_valid_o && core_resp_ready_i) begin
+        port_held_q <= 1'b0;
+      end else if (drain_req_i && core_resp_valid_o && !port_held_q) begin
+        port_held_q <= 1'b1;
+        port_held_drain_q <= drains_requested_q;
+      end
+    end
+  end
+
+  `DKT_ASSERT(
+      HeldAcceptedBeforeDrainDone,
+      drain_done_o && port_held_q |-> core_resp_ready_i || drains_done_q < port_held_drain_q)
   `DKT_ASSERT(DrainDoneHasRequest, drain_done_o |-> drain_open_q != '0)
   `DKT_ASSERT(DrainDepth, drain_open_q <= (DRAIN_COUNT_W + 1)'(DRAIN_DEPTH))
   `DKT_ASSERT(

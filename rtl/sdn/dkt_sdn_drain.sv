@@ -109,6 +109,40 @@ module dkt_sdn_drain
     end
   end
 
+  // An entry reports only once every slice has reported as many drains as there were fences
+  // applied up to and including its own.
+`ifndef SYNTHESIS
+  logic [31:0] allocs_q;
+  logic [DRAIN_DEPTH-1:0][31:0] alloc_number_q;
+  logic [NUM_CORES-1:0][31:0] slice_drains_q;
+  logic early_report;
+
+  always_comb begin
+    early_report = 1'b0;
+    for (int slice = 0; slice < NUM_CORES; slice++) begin
+      early_report |= report_o && slice_drains_q[slice] <= alloc_number_q[report_index];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allocs_q <= '0;
+      alloc_number_q <= '0;
+      slice_drains_q <= '0;
+    end else begin
+      allocs_q <= allocs_q + 32'(alloc_i);
+      if (alloc_i) begin
+        alloc_number_q[alloc_index_o] <= allocs_q;
+      end
+      for (int slice = 0; slice < NUM_CORES; slice++) begin
+        slice_drains_q[slice] <= slice_drains_q[slice] + 32'(drain_done_i[slice]);
+      end
+    end
+  end
+
+  `DKT_ASSERT(ReportAfterEverySlice, !early_report)
+`endif
+
   for (genvar slice = 0; slice < NUM_CORES; slice++) begin : g_check
     `DKT_ASSERT(DrainDoneOutstanding, !drain_done_i[slice] || slice_q[slice] != write_q)
   end
