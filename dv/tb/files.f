@@ -18,6 +18,8 @@ dv/tb/tb_l2_probe_monitor.sv
 dv/tb/tb_l2_guard_monitor.sv
 dv/tb/tb_epoch_monitor.sv
 dv/tb/tb_sweep_monitor.sv
+dv/tb/tb_scrub_share_monitor.sv
+dv/tb/tb_commit_share_monitor.sv
 dv/tb/tb_note_monitor.sv
 dv/tb/tb_hold_monitor.sv
 dv/tb/tb_arrays_top_monitor.sv
