@@ -370,7 +370,10 @@ the walker's fill log, five at most. A walk that ends without a structural
 fault and unpoisoned is queued for the commit unit, which writes the records
 into the walk caches one at a time and then the combined entry into the L2.
 The walker is freed when its result has been taken on ``done`` and its commit
-has ended.
+has ended. The commit unit serves one walker at a time. It takes a walker in
+one cycle, spends two on each record (whose walk-cache fills are offered
+together) and two on the L2 fill, so a walk of n records commits in 3 + 2n
+cycles and the L2 receives at most one fill every three cycles.
 
 Walk restart
 ------------
@@ -486,6 +489,11 @@ sweep of 128 sets therefore takes at most 128 x 12 + SCRUB_LATENCY + 1 cycles
 from ``sweep_start`` to ``sweep_done``, whatever the lookup, fill and probe
 traffic. An aged scrub set can hold the aged lookups back by one grant and one
 closed guard cycle.
+
+A sweep starts in the cycle after the previous one ends, also when no epoch
+has moved since its snapshot, because dkt_scrub has no input that shows an
+advance. An idle array therefore gives 128 of every 133 RAM cycles to scrub
+reads, each of which reads every macro of the bank or of the G-TLB.
 
 Budgets
 -------
