@@ -776,6 +776,19 @@ interface's rule that a core keeps accepting translation responses while one
 of its own fences is outstanding. The fence was answered 4 or 5 cycles after
 the core accepted the response.
 
+The RTL checks the rule with simulation-only assertions that count applies
+and drains themselves: FenceAnswerAfterHeldResponses and
+FenceAnswerAfterDrains (dkt_top), ReportAfterEverySlice (dkt_sdn_drain) and
+HeldAcceptedBeforeDrainDone (dkt_l1_resp). The first fails a core fence
+response that becomes valid while a translation response held on any port
+at the fence's apply, or an older one, waits. It does not judge cover, and a
+parked fence is checked from the apply count of its t+2. They pass on
+fence_stall seed 1, fence_stall_random seeds 1 and 1104 and random seed 1. In
+copies of the RTL run on fence_stall seed 1, a slice that ignores the
+response held on its port failed HeldAcceptedBeforeDrainDone (the answers
+still waited behind the held hit stage), and a drain table that takes slice
+0 as drained failed the other three, while the fence_stall watch passed.
+
 Interface rule monitors
 -----------------------
 
