@@ -783,7 +783,8 @@ HeldAcceptedBeforeDrainDone (dkt_l1_resp). The first fails a core fence
 response that becomes valid while a translation response held on any port
 at the fence's apply, or an older one, waits. It does not judge cover, and a
 parked fence is checked from the apply count of its t+2. They pass on
-fence_stall seed 1, fence_stall_random seeds 1 and 1104 and random seed 1. In
+fence_stall seed 1, fence_stall_random seeds 1 and 1104, random seed 1,
+bank_storm seed 1 and the dv/unit/sdn tests. In
 copies of the RTL run on fence_stall seed 1, a slice that ignores the
 response held on its port failed HeldAcceptedBeforeDrainDone (the answers
 still waited behind the held hit stage), and a drain table that takes slice

@@ -311,7 +311,7 @@ fails on any error that its pattern does not match.
 | Fence parked on an epoch floor at the top level | `floor_park` (seeds 1 to 3) steps one context's epoch about 3,930 times in 4,000 fences, one step every 28 cycles with walks that read no memory, while address fences keep one L2 bank probing in 92% of cycles. It fails because no fence is parked. Each step needs a fill from a walk that starts after the fence, and the urgent scrubber moves the floor within 1,541 cycles, so a park needs a step every 12 cycles or less (24 after an idle sweep). `floor_note_park` (seeds 1 to 3) fences on each fill note of the current epoch instead, steps once in about 28 cycles (26 without its checks of the skipped advance) and fails the same way, because two urgent sweeps of 936 to 1,476 cycles each leave too little time for the last 127 steps. A park is shown only by the dkt_ctx unit test `floor_block`. The model binds a parked fence from its retry where the retry can be told apart, otherwise from its answer, and no top-level test changes a table under a parked fence. |
 | Address fence with an ASID in the L2 | An sfence.vma or hfence.vvma with an address and an ASID removes its page from the L2 banks and the 1G array for every ASID of its VMID, not only the one that it names. Global entries are kept, as required. The L2 probe matches an entry on the fence's VMID mask or its context mask (`probe_clears` in `rtl/l2/dkt_l2_pkg.sv`, line 266), and the fence unit fills the VMID mask for both rs2 forms (`rtl/ctx/dkt_ctx_kill.sv`, line 32). The L1 slices read the VMID mask only for rs2 x0. The VS walk cache matches in the same way as the L2 (`rtl/wc/dkt_vswc.sv`, line 86). The other address spaces of the VM lose their entries for the fenced page, one for each page size they hold, and walk again on their next miss there. No translation is wrong, and no test measures the loss. |
 | Scrubber never idles | dkt_scrub starts a sweep in the cycle after the last one ends (`rtl/scrub/dkt_scrub.sv`, lines 92 and 102), also when no epoch has moved since its snapshot, because it has no input that shows an advance. A sweep that is not urgent takes only RAM cycles that no lookup, fill or probe wants, so it adds no latency, but each set read reads every macro of its L2 bank (16) or of the G-TLB (8). With the block idle the scrubber reads a set in 128 of every 133 cycles of each array, and it took 90.9% of the L2 bank and G-TLB cycles in `smoke`, 89.1% in `l2_hit_latency` (whose hits still took 7 cycles), 95.0% in `fence_stall` (seed 1, mostly idle) and 25.7% in `random` (seed 1, 184,320 L2 and 46,080 G-TLB set reads in 179,584 cycles), with no urgent cycle in any of them (MEASURE lines of `make test UNIT=dv/tb`). With the block idle this is about 69 macro reads per cycle. Idling needs a signal from dkt_ctx that an epoch has advanced since the snapshot. |
-| Walk commit serves one walker at a time | dkt_walk_commit writes the fill log of one walker at a time (`rtl/walk/dkt_walk_commit.sv`, line 102). A walk of n log records (at most 5) commits in 3 + 2n cycles, so the commit takes at most one L2 fill every three cycles and, while it writes records, up to three walk-cache fills every two cycles. A walker stays busy until its commit ends, but its response does not wait for the commit. In `random` (seed 1) the commit was busy in 6.9% of cycles (2,098 commits, MEASURE lines of `make test UNIT=dv/tb`), a walker waited for it in 0.6% of cycles, 0.69 cycles on average and 55 at most, so no measured figure above is limited by it. In `l2_hit_latency` and `walk_reads` (seed 1) no walker waited for it. |
+| Walk commit serves one walker at a time | dkt_walk_commit writes the fill log of one walker at a time (`rtl/walk/dkt_walk_commit.sv`, line 102). A walk of n log records (at most 5) commits in 3 + 2n cycles, so the commit takes at most one L2 fill every three cycles and, while it writes records, up to three walk-cache fills every two cycles. A walker stays busy until its commit ends, but its response does not wait for the commit. In `random` (seed 1) the commit was busy in 6.9% of cycles (2,098 commits, MEASURE lines of `make test UNIT=dv/tb`), a walker waited for it in 0.6% of cycles, 0.69 cycles on average and 55 at most. In `bank_storm` (seed 1), which has no figure above, it was busy in 19.1% of cycles (20,665 commits) and a walker waited 1.98 cycles on average and 107 at most. No measured figure above is limited by it. In `l2_hit_latency` and `walk_reads` (seed 1) no walker waited for it. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
 
 ## Release
