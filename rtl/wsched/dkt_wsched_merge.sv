@@ -163,36 +163,21 @@ module dkt_wsched_merge
   assign free_below = g_count[COUNT_LEVELS].span;
 
   for (genvar order = 0; order < LANES; order++) begin : g_free
-    logic [PENDING_BITS-1:0][PENDING_ENTRIES-1:0] select;
+    logic [PENDING_ENTRIES-1:0] unused_index_grant;
 
     for (genvar entry = 0; entry < PENDING_ENTRIES; entry++) begin : g_entry
       assign free_grant[order][entry] = free_entry[entry] && free_below[entry] == COUNT_W'(order);
     end
 
-    dkt_any_match #(
+    // the grant is one-hot already, so the search only encodes it
+    dkt_find_first #(
       .WIDTH(PENDING_ENTRIES)
-    ) u_found (
-      .in_i (free_grant[order]),
-      .any_o(free_found[order])
+    ) u_index (
+      .req_i  (free_grant[order]),
+      .grant_o(unused_index_grant),
+      .index_o(free_index[order]),
+      .found_o(free_found[order])
     );
-
-    // one-hot to binary
-    always_comb begin
-      for (int bit_index = 0; bit_index < PENDING_BITS; bit_index++) begin
-        for (int entry = 0; entry < PENDING_ENTRIES; entry++) begin
-          select[bit_index][entry] = free_grant[order][entry] & entry[bit_index];
-        end
-      end
-    end
-
-    for (genvar bit_index = 0; bit_index < PENDING_BITS; bit_index++) begin : g_index
-      dkt_any_match #(
-        .WIDTH(PENDING_ENTRIES)
-      ) u_any (
-        .in_i (select[bit_index]),
-        .any_o(free_index[order][bit_index])
-      );
-    end
   end
 
   // lanes are served in a rotating order, and the n-th valid lane in that
