@@ -164,6 +164,7 @@ module dkt_gtlb
   dkt_gtlb_probe u_probe (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .alive_i        (alive_q),
     .probe_i        (gpa_probe_i),
     .g_sizes_i      (ctx_state_i.g_sizes),
     .ready_o        (probe_ready_o),

@@ -6,6 +6,7 @@ module dkt_gtlb_probe
 (
   input logic clk_i,
   input logic rst_ni,
+  input logic alive_i,
 
   input  gpa_probe_t                    probe_i,
   input  g_sizes_t   [VMID_ENTRIES-1:0] g_sizes_i,
@@ -30,8 +31,6 @@ module dkt_gtlb_probe
   localparam int unsigned PTR_W = $clog2(PROBE_DEPTH);
   localparam int unsigned COUNT_W = $clog2(PROBE_DEPTH + 1);
 
-  logic alive_q;
-
   logic [PROBE_DEPTH-1:0] valid_q;
   logic [PROBE_DEPTH-1:0][GPPN_W-1:0] gppn_q;
   logic [PROBE_DEPTH-1:0][VMID_ENTRIES-1:0] vmids_q;
@@ -55,14 +54,6 @@ module dkt_gtlb_probe
   // the queue pointers wrap, and ready keeps room for the probes already promised
   if (PROBE_DEPTH != 1 << PTR_W || PROBE_DEPTH <= PROBE_LOOKAHEAD) begin : g_depth_check
     $error("dkt_gtlb_probe needs a power-of-two PROBE_DEPTH above PROBE_LOOKAHEAD");
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alive_q <= 1'b0;
-    end else begin
-      alive_q <= 1'b1;
-    end
   end
 
   // sizes held by any fenced vmid, taken at arrival
@@ -105,7 +96,7 @@ module dkt_gtlb_probe
   // The last read of a probe is compared in the cycle after it left, and by then left is
   // empty, so the probe retires at the edge where its last clear lands.
   assign pop = valid_q[head_q] && head_left == '0;
-  assign push = probe_i.valid && alive_q;
+  assign push = probe_i.valid && alive_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,7 +134,7 @@ module dkt_gtlb_probe
     end
   end
 
-  assign ready_o = alive_q && count_q <= COUNT_W'(PROBE_DEPTH - PROBE_LOOKAHEAD - 1);
+  assign ready_o = alive_i && count_q <= COUNT_W'(PROBE_DEPTH - PROBE_LOOKAHEAD - 1);
   assign done_o  = done_q;
 
   // fenced vmids and covered fills
