@@ -115,8 +115,8 @@ module dkt_gtlb
   // sram and compare stage
   logic [GTLB_WAYS-1:0] ram_enable;
   gtlb_entry_t [GTLB_WAYS-1:0] ram_rdata;
-  gtlb_op_e cmp_op_q;
-  gtlb_set_t cmp_set_q;
+  gtlb_op_e compare_op_q;
+  gtlb_set_t compare_set_q;
   logic look_valid_d;
   logic look_valid_q;
   logic [SLOT_INDEX_W-1:0] look_slot_q;
@@ -370,16 +370,16 @@ module dkt_gtlb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmp_op_q <= OP_IDLE;
+      compare_op_q <= OP_IDLE;
       look_valid_q <= 1'b0;
     end else begin
-      cmp_op_q <= op == OP_FILL_WRITE ? OP_IDLE : op;
+      compare_op_q <= op == OP_FILL_WRITE ? OP_IDLE : op;
       look_valid_q <= look_valid_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    cmp_set_q <= set;
+    compare_set_q <= set;
     if (issue_fire) begin
       look_slot_q <= issue_slot;
       look_size_q <= issue_size;
@@ -390,7 +390,7 @@ module dkt_gtlb
 
   // way compare, one cycle after the read
   assign look = slot_req_q[look_slot_q];
-  assign set_valid = valid_q[cmp_set_q];
+  assign set_valid = valid_q[compare_set_q];
 
   always_comb begin
     for (int way = 0; way < GTLB_WAYS; way++) begin
@@ -405,14 +405,14 @@ module dkt_gtlb
       current = ram_rdata[way].g_epoch == ctx_state_i.g_epoch[vmid_idx];
       live[way] = set_valid[way] && current;
 
-      hit[way] = cmp_op_q == OP_LOOKUP && live[way] && vmid_idx == look.vmid_idx
+      hit[way] = compare_op_q == OP_LOOKUP && live[way] && vmid_idx == look.vmid_idx
               && size == look_size_q && g_leaf_contains(gppn, size, look.gppn);
 
       same_key[way] = live[way] && vmid_idx == fill_entry.vmid_idx && size == fill_entry.size
                    && gppn == fill_entry.gppn;
       free[way] = !live[way];
 
-      unique case (cmp_op_q)
+      unique case (compare_op_q)
         OP_PROBE: begin
           clear_mask[way] = set_valid[way] && probe_vmids[vmid_idx] &&
               g_leaf_contains(gppn, size, probe_gppn);
@@ -451,7 +451,7 @@ module dkt_gtlb
     .found_o(free_way_found)
   );
 
-  assign plru_way = plru_victim(plru_q[cmp_set_q]);
+  assign plru_way = plru_victim(plru_q[compare_set_q]);
   assign fill_victim = same_found ? same_way : free_way_found ? free_way : plru_way;
 
   // A compare of a vmid whose probe has arrived is thrown away, because the probe may not
@@ -546,13 +546,13 @@ module dkt_gtlb
     valid_d = valid_q;
     plru_d = plru_q;
 
-    valid_d[cmp_set_q] = valid_q[cmp_set_q] & ~clear_mask;
+    valid_d[compare_set_q] = valid_q[compare_set_q] & ~clear_mask;
     if (write_commit) begin
       valid_d[fill_set][fill_way] = 1'b1;
     end
 
     if (look_valid_q && look_hit) begin
-      plru_d[cmp_set_q] = plru_touch(plru_q[cmp_set_q], hit_way);
+      plru_d[compare_set_q] = plru_touch(plru_q[compare_set_q], hit_way);
     end
     if (write_commit) begin
       plru_d[fill_set] = plru_touch(plru_d[fill_set], fill_way);
@@ -572,7 +572,7 @@ module dkt_gtlb
   // handshakes and ordering
   `DKT_ASSERT(LookupOnlyWithSlot, !look_valid_q || slot_valid_q[look_slot_q])
   `DKT_ASSERT(ReadyMeansFreeSlot, !req_ready_o || free_found)
-  `DKT_ASSERT(LookupComparesItsRead, !(look_valid_q && look_read_q) || cmp_op_q == OP_LOOKUP)
+  `DKT_ASSERT(LookupComparesItsRead, !(look_valid_q && look_read_q) || compare_op_q == OP_LOOKUP)
   `DKT_ASSERT(HeldNotAnswered, !look_respond || !hold[look.vmid_idx])
 
   // ram arbitration
@@ -582,7 +582,7 @@ module dkt_gtlb
 
   // one live entry per set and key
   `DKT_ASSERT_ONEHOT0(OneHitPerSet, hit)
-  `DKT_ASSERT(OneEntryPerKey, cmp_op_q != OP_FILL_READ || $onehot0(same_key))
+  `DKT_ASSERT(OneEntryPerKey, compare_op_q != OP_FILL_READ || $onehot0(same_key))
 
   // known inputs and outputs
   `DKT_ASSERT_KNOWN(ValidInKnown, {req_valid_i, fill_valid_i, gwc_fill_valid_i, scrub_valid_i})
