@@ -58,7 +58,7 @@ module dkt_ctx_epochs_formal #(
     .note_idx_i    (note_idx_i),
     .note_epoch_i  (note_epoch_i),
     .note_current_o(note_current),
-    .cand_i        (cand_i),
+    .candidate_i   (cand_i),
     .apply_i       (apply),
     .block_o       (block),
     .advance_o     (advance),

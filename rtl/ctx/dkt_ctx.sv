@@ -99,15 +99,15 @@ module dkt_ctx
   logic vs_all;
   logic g_all;
   logic ctx_all;
-  logic [VMID_ENTRIES-1:0] vs_cand;
-  logic [VMID_ENTRIES-1:0] g_cand;
-  logic [CTX_ENTRIES-1:0] ctx_cand;
+  logic [VMID_ENTRIES-1:0] vs_candidate;
+  logic [VMID_ENTRIES-1:0] g_candidate;
+  logic [CTX_ENTRIES-1:0] ctx_candidate;
   logic [VMID_ENTRIES-1:0] vs_base;
   logic [VMID_ENTRIES-1:0] g_base;
   logic [CTX_ENTRIES-1:0] ctx_base;
-  logic vs_note_cand;
-  logic g_note_cand;
-  logic ctx_note_cand;
+  logic vs_note_candidate;
+  logic g_note_candidate;
+  logic ctx_note_candidate;
   logic vs_base_any;
   logic g_base_any;
   logic ctx_base_any;
@@ -295,14 +295,14 @@ module dkt_ctx
   assign ctx_all = op_kind_q inside {CTX_OP_CTX, CTX_OP_EVICT_CTX};
 
   always_comb begin
-    vs_cand  = '0;
-    g_cand   = '0;
-    ctx_cand = '0;
+    vs_candidate  = '0;
+    g_candidate   = '0;
+    ctx_candidate = '0;
 
     if (op_valid_q) begin
-      vs_cand  = op_vmid_q & (vs_all ? '1 : op_va ? vs_split_now : '0);
-      g_cand   = op_vmid_q & (g_all ? '1 : op_gpa ? g_split_now : '0);
-      ctx_cand = op_ctx_q & (ctx_all ? '1 : op_va ? ctx_split_now : '0);
+      vs_candidate  = op_vmid_q & (vs_all ? '1 : op_va ? vs_split_now : '0);
+      g_candidate   = op_vmid_q & (g_all ? '1 : op_gpa ? g_split_now : '0);
+      ctx_candidate = op_ctx_q & (ctx_all ? '1 : op_va ? ctx_split_now : '0);
     end
   end
 
@@ -313,11 +313,12 @@ module dkt_ctx
   assign g_base = op_vmid_q & (g_all ? '1 : op_gpa ? g_split : '0);
   assign ctx_base = op_ctx_q & (ctx_all ? '1 : op_va ? ctx_split : '0);
 
-  assign vs_note_cand = split_valid_i && split_i.vs_split && split_i.global_map && op_va
-                     && op_vmid_q[split_i.vmid_idx];
-  assign g_note_cand = split_valid_i && split_i.g_split && op_gpa && op_vmid_q[split_i.vmid_idx];
-  assign ctx_note_cand = split_valid_i && split_i.vs_split && !split_i.global_map && op_va
-                      && op_ctx_q[split_i.ctx_idx];
+  assign vs_note_candidate = split_valid_i && split_i.vs_split && split_i.global_map && op_va
+                          && op_vmid_q[split_i.vmid_idx];
+  assign g_note_candidate = split_valid_i && split_i.g_split && op_gpa
+                         && op_vmid_q[split_i.vmid_idx];
+  assign ctx_note_candidate = split_valid_i && split_i.vs_split && !split_i.global_map && op_va
+                           && op_ctx_q[split_i.ctx_idx];
 
   dkt_any_match #(
     .WIDTH(VMID_ENTRIES)
@@ -340,9 +341,9 @@ module dkt_ctx
     .any_o(ctx_base_any)
   );
 
-  assign vs_any  = vs_base_any || vs_note_cand;
-  assign g_any   = g_base_any || g_note_cand;
-  assign ctx_any = ctx_base_any || ctx_note_cand;
+  assign vs_any  = vs_base_any || vs_note_candidate;
+  assign g_any   = g_base_any || g_note_candidate;
+  assign ctx_any = ctx_base_any || ctx_note_candidate;
 
   // floor check, the same as the block outputs of the epoch registers
   dkt_any_match #(
@@ -367,9 +368,9 @@ module dkt_ctx
   );
 
   assign blocked = vs_base_block || g_base_block || ctx_base_block
-                || (vs_note_cand && !vs_advance_ok[split_i.vmid_idx])
-                || (g_note_cand && !g_advance_ok[split_i.vmid_idx])
-                || (ctx_note_cand && !ctx_advance_ok[split_i.ctx_idx]);
+                || (vs_note_candidate && !vs_advance_ok[split_i.vmid_idx])
+                || (g_note_candidate && !g_advance_ok[split_i.vmid_idx])
+                || (ctx_note_candidate && !ctx_advance_ok[split_i.ctx_idx]);
   assign apply = op_valid_q && !blocked;
   assign evict_applied = apply && !op_fence;
   assign evict_blocked = op_valid_q && !op_fence && blocked;
@@ -384,7 +385,7 @@ module dkt_ctx
     .note_idx_i    (l2_fill_note_i.vmid_idx),
     .note_epoch_i  (l2_fill_note_i.epoch.vs_epoch),
     .note_current_o(vs_note_current),
-    .cand_i        (vs_cand),
+    .candidate_i   (vs_candidate),
     .apply_i       (apply),
     .block_o       (vs_block),
     .advance_o     (vs_advance),
@@ -404,7 +405,7 @@ module dkt_ctx
     .note_idx_i    (g_fill_note_i.vmid_idx),
     .note_epoch_i  (g_fill_note_i.g_epoch),
     .note_current_o(g_note_current),
-    .cand_i        (g_cand),
+    .candidate_i   (g_candidate),
     .apply_i       (apply),
     .block_o       (g_block),
     .advance_o     (g_advance),
@@ -424,7 +425,7 @@ module dkt_ctx
     .note_idx_i    (l2_fill_note_i.ctx_idx),
     .note_epoch_i  (l2_fill_note_i.epoch.ctx_epoch),
     .note_current_o(ctx_note_current),
-    .cand_i        (ctx_cand),
+    .candidate_i   (ctx_candidate),
     .apply_i       (apply),
     .block_o       (ctx_block),
     .advance_o     (ctx_advance),
@@ -490,7 +491,7 @@ module dkt_ctx
 
     `DKT_ASSERT(KillCopyExact,
                 kill_o[copy].valid == kill_valid && kill_o[copy].g_stage == g_any
-                && kill_o[copy].vmid_mask == vs_cand && kill_o[copy].ctx_mask == ctx_cand)
+                && kill_o[copy].vmid_mask == vs_candidate && kill_o[copy].ctx_mask == ctx_candidate)
     `DKT_ASSERT(ProbeCopyExact,
                 va_probe_o[copy].valid == va_probe_valid
                 && va_probe_o[copy].vmid_mask == op_vmid_q && va_probe_o[copy].ctx_mask == op_ctx_q)
@@ -537,7 +538,9 @@ module dkt_ctx
   `DKT_ASSERT(ProbeAtSecondStage, !(va_probe_valid || gpa_probe_o.valid) || $past(fence_valid_i))
   `DKT_ASSERT(KillAtSecondStage, !kill_valid || op_valid_q)
   `DKT_ASSERT(BlockedExact, blocked == (vs_block || g_block || ctx_block))
-  `DKT_ASSERT(AnyExact, {vs_any, g_any, ctx_any} == {vs_cand != '0, g_cand != '0, ctx_cand != '0})
+  `DKT_ASSERT(
+      AnyExact,
+      {vs_any, g_any, ctx_any} == {vs_candidate != '0, g_candidate != '0, ctx_candidate != '0})
   `DKT_ASSERT(FenceOrEvictNotBoth, !(fence_valid_i && evict.valid))
   `DKT_ASSERT(
       FenceKindLegal,

@@ -17,7 +17,7 @@ module dkt_ctx_epochs
   output logic                  note_current_o,
 
   // advance request of the second fence stage
-  input  logic [ENTRIES-1:0] cand_i,
+  input  logic [ENTRIES-1:0] candidate_i,
   input  logic               apply_i,
   output logic               block_o,
   output logic [ENTRIES-1:0] advance_o,
@@ -55,7 +55,7 @@ module dkt_ctx_epochs
     // off the kill path. A fill accepted in the cycle of a kill that names its
     // context is dropped at the array port, so it needs no advance.
     assign used_now[entry] = used_q[entry] || note_hit[entry];
-    assign must_advance[entry] = cand_i[entry] && used_q[entry];
+    assign must_advance[entry] = candidate_i[entry] && used_q[entry];
     assign at_floor[entry] = epoch_q[entry] + EPOCH_BITS'(1) == floor_q[entry];
     assign floor_block[entry] = must_advance[entry] && at_floor[entry];
     assign advance_o[entry] = must_advance[entry] && apply_i;
@@ -110,7 +110,7 @@ module dkt_ctx_epochs
 
   `DKT_ASSERT(ApplyOnlyUnblocked, !(apply_i && block_o))
   `DKT_ASSERT_KNOWN(NoteValidKnown, note_valid_i)
-  `DKT_ASSERT_KNOWN(CandKnown, cand_i)
+  `DKT_ASSERT_KNOWN(CandidateKnown, candidate_i)
 
 `ifndef SYNTHESIS
   localparam int VALUES = 2 ** EPOCH_BITS;
