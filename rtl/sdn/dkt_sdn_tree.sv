@@ -211,7 +211,6 @@ module dkt_sdn_tree
   end
 
   // tags of own broadcast fences
-
   dkt_find_first #(
     .WIDTH(SDN_TAGS)
   ) u_tag_pick (
@@ -246,7 +245,6 @@ module dkt_sdn_tree
   assign answer_id_o = tag_owner_q[track_answer_tag].id;
 
   // own requests, never more than the tags
-
   dkt_fifo #(
     .WIDTH($bits(sdn_flit_t)),
     .DEPTH(SDN_TAGS)
@@ -263,7 +261,6 @@ module dkt_sdn_tree
   );
 
   // requests toward the root, or into the order at the root
-
   always_comb begin
     order_valid[OWN_SOURCE] = own_valid;
     order_flit[OWN_SOURCE]  = own_flit;
@@ -286,7 +283,6 @@ module dkt_sdn_tree
   );
 
   // apply stage, fed by the order at the root and by the parent elsewhere
-
   assign source_valid = root ? order_found : up_req_valid;
   assign source_flit = root ? order_flit[order_index] : up_req_flit;
   assign source_own = source_flit.origin == strap_i.instance_id;
@@ -330,7 +326,6 @@ module dkt_sdn_tree
   assign apply_slot_o  = apply_entry.slot;
 
   // ack and done tracking
-
   assign parent_done   = up_rsp_valid && up_rsp_flit.msg == SDN_MSG_DONE;
   for (genvar child = 0; child < NUM_CHILDREN; child++) begin : g_ack
     assign child_ack[child] = down_rsp_valid[child] && down_rsp_flit[child].msg == SDN_MSG_ACK;
@@ -367,7 +362,6 @@ module dkt_sdn_tree
   );
 
   // restart hold across the tree
-
   for (genvar child = 0; child < NUM_CHILDREN; child++) begin : g_hold
     assign child_hold_valid[child] = down_rsp_valid[child]
         && down_rsp_flit[child].msg == SDN_MSG_HOLD;
