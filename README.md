@@ -176,7 +176,7 @@ figures on `MEASURE` lines.
 | Worst lookup latency under an address fence every cycle on the same banks | within the response bound (9,472) | 274 (1.48 lookups per cycle) | `fence_stream` |
 | Epoch wraps under lookup traffic on every core, with every response and fence in its bound | no hang | 4 VS wraps (and 1 G wrap on seed 2) in about 1,030 fences | `epoch_wrap` |
 | Local fence, handshake to response valid, block idle (x0 forms, hfence.gvma with an address, VA forms, broadcast forms) | within the response bound | 7, 9, 10, 8 to 11 cycles | `fence_stall` |
-| Fences answered while cores hold responses back for up to the response bound, every fence form | no answer while a covered response waits, no loss, no hang | none answered early, each answered 4 cycles (5 for broadcast forms) after the last held response is accepted | `fence_stall`, `fence_stall_random` (seeds 1, 2) |
+| Fences answered while cores hold responses back for up to the response bound, every fence form | no answer while a covered response waits, no loss, no hang | none answered early, each answered 4 cycles (5 for broadcast forms) after the last held response is accepted | `fence_stall`, `fence_stall_random` (seeds 1, 2, 1100, 1104) |
 | Context switches of core 0 through 162 contexts over 72 VMIDs while cores 1 to 7 fence every cycle, response latency of core 0 | within the response bound (9,664) | 301 to 305 (291 to 296 without fences), 0.99 fences per cycle | `context_evict_stream` (seeds 1 to 4) |
 | Random requests, 5% malformed PTEs, 1% AXI error responses | no mismatch, no hang | 200,000 requests, 73.7% translated, 1.05% of 83,930 read responses and 0.3% of PTE addresses with an error, no mismatch | `random` (seed 1) |
 | Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 73.5% translated, 1.2% of PTE addresses and 4.8% of 72,855 read responses with an error, no mismatch | `random` (seed 2) |
@@ -260,27 +260,30 @@ extracted parasitics. Every unit listed has every net routed and no router
 DRC violation. Cells are standard cells without the physical-only cells. The
 hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk` for the run.
 
-Every unit was laid out with the RTL of this README's commit: dkt_walk,
-dkt_l2_collect, dkt_gtlb, dkt_l1_slice and dkt_l2_bank on commit 87d546f,
-the others on commits c1134fc, a489b9a, e5b8b8c and 1e11668, and dkt_l2_front
-on 4f78157 with the configuration of the next commit, whose RTL is the same.
+Every unit was laid out with the RTL of commit 87d546f or with RTL that
+differs from this README's only in simulation-only assertions: dkt_walk,
+dkt_l2_collect, dkt_gtlb, dkt_l1_slice and dkt_l2_bank on commit 87d546f, the
+others on commits c1134fc, a489b9a, e5b8b8c and 1e11668, and dkt_l2_front on
+4f78157 with the configuration of the next commit, whose RTL is the same. In
+the RTL column, "this" marks a unit whose synthesized RTL is that of this
+README's commit, and "87d546f" a unit whose RTL has changed since its run.
 `doc/results.rst` gives the method and the history of each run.
 
 | Unit | RTL | Cells | Setup WC, BC | Hold WC, BC | Hold margin | Result |
 |---|---|---|---|---|---|---|
 | dkt_sdn_relookup | this | 360 | +877.5, +935.8 ps | +16.6, +1.5 ps | 2 ps | pass |
 | dkt_scrub | this | 412 | +1,362.4, +1,578.3 ps | +22.4, +3.1 ps | 2 ps | pass |
-| dkt_wsched | this | 3,868 | +346.6, +681.5 ps | +9.7, +1.2 ps | 2 ps | pass |
+| dkt_wsched | 87d546f | 3,868 | +346.6, +681.5 ps | +9.7, +1.2 ps | 2 ps | pass |
 | dkt_l2_probe | this | 4,611 | +1,075.3, +1,433.6 ps | +8.7, +1.6 ps | 2 ps | pass |
 | dkt_vswc | this | 7,075 | +544.5, +1,132.0 ps | +13.2, +1.6 ps | 2 ps | pass |
 | dkt_l2_front | this | 7,881 | +235.4, +591.6 ps | +21.1, +9.2 ps | 10 ps | pass |
 | dkt_l2_huge | this | 8,226 | +918.5, +1,375.5 ps | +19.2, +1.2 ps | 2 ps | pass |
-| dkt_ctx | this | 64,503 | +40.7, +448.7 ps | +66.5, +5.7 ps | 10 ps | pass |
-| dkt_sdn | this | 37,317 | +195.0, +590.4 ps | +70.6, +7.0 ps | 10 ps | pass |
+| dkt_ctx | 87d546f | 64,503 | +40.7, +448.7 ps | +66.5, +5.7 ps | 10 ps | pass |
+| dkt_sdn | 87d546f | 37,317 | +195.0, +590.4 ps | +70.6, +7.0 ps | 10 ps | pass |
 | dkt_l2_collect | this | 13,639 | +155.9, +551.0 ps | +21.1, +10.3 ps | 10 ps | pass |
 | dkt_l1_slice | this | 20,957 | +372.7, +780.7 ps | +30.9, +0.2 ps | 2 ps | pass |
 | dkt_l2_bank (8 macros) | this | 25,521 | +244.9, +674.9 ps | +55.7, +1.7 ps | 2 ps | pass |
-| dkt_gtlb (8 macros) | this | 26,308 | +71.8, +576.5 ps | +52.5, +1.4 ps | 2 ps | pass |
+| dkt_gtlb (8 macros) | 87d546f | 26,308 | +71.8, +576.5 ps | +52.5, +1.4 ps | 2 ps | pass |
 | dkt_walk | this | 29,227 | +847.3, +924.0 ps | +50.7, +7.8 ps | 10 ps | pass |
 
 dkt_ctx missed hold at the fast corner by 3.3 ps on two endpoints with a
@@ -305,7 +308,6 @@ fails on any error that its pattern does not match.
 | Flop models of the netlist smoke | Verilator 5.052 turns the sequential UDP tables of the PDK's flop models into blocking assignments, so a flop can take the value that its driving flop takes on the same edge. The Verilator build of the netlist therefore takes its flops from `dv/gate/seq_cells.sv`, which update with nonblocking assignments. Every `make gate` first compares these models with the PDK's in Icarus and fails on a flop of the netlist that has no model. The PDK's flop models run only in the Icarus reset check. A routed netlist has not been simulated. |
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
 | Mutants | Every one of the 36 rows is enabled. Each row is a deliberate one-line fault, applied to a copy of the repository. Thirty rows were drawn at random. M32 to M37 were placed by hand on lines that changed after the draw (the eviction withhold in dkt_ctx_resolve and dkt_sdn, the alive flop of dkt_ctx_resolve, the relookup hold, the free-entry count of the walk scheduler and the PTE valid of the walker step), and each is killed by a unit test (`doc/verification.rst`). In the `bash .ci/run` of commit 1e11668, `make mutants` killed 33 rows, proved M16 equivalent and waived two. Two rows are waived as equivalent, each proved by eqy at reduced sizes (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
-| Broadcast hfence.gvma answered while a covered response waits | `fence_stall_random` seeds 1100 and 1104, run outside the test list, fail, and the two seeds are not yet in the test list. A broadcast hfence.gvma with rs2 x0 (rs1 x0 on seed 1104, a guest physical address on seed 1100) is answered while another core of the instance still holds back a covered translation response, valid since before the fence took effect, of a guest context with a bare G stage (VMID 0) and a 1 GiB page. The held response is accepted after the fence's answer, which breaks the rule of Old answers after retirement (`doc/interface.rst`), so software can see a translation that a completed fence removed. Every address, permission and fault matched the model. The case is not yet cut down or traced in the RTL, and whether a local fence or rs2 naming VMID 0 shows it was not run. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. A core that holds back the response of such a translation keeps the hold raised until it accepts it. In `bcast_stall`, a leaf whose cores held their responses for 11,240 cycles while broadcasting raised the hold within the stall, and the local fences of the other three instances waited at their ports until the stall ended (up to 11,123 cycles on seed 1). |
 | Fence parked on an epoch floor at the top level | `floor_park` (seeds 1 to 3) steps one context's epoch about 3,930 times in 4,000 fences, one step every 28 cycles with walks that read no memory, while address fences keep one L2 bank probing in 92% of cycles. It fails because no fence is parked. Each step needs a fill from a walk that starts after the fence, and the urgent scrubber moves the floor within 1,541 cycles, so a park needs a step every 12 cycles or less (24 after an idle sweep). `floor_note_park` (seeds 1 to 3) fences on each fill note of the current epoch instead, steps once in about 28 cycles (26 without its checks of the skipped advance) and fails the same way, because two urgent sweeps of 936 to 1,476 cycles each leave too little time for the last 127 steps. A park is shown only by the dkt_ctx unit test `floor_block`. The model binds a parked fence from its retry where the retry can be told apart, otherwise from its answer, and no top-level test changes a table under a parked fence. |
@@ -318,11 +320,11 @@ fails on any error that its pattern does not match.
 
 Release 1.0 has not been signed off. It is signed off on one commit once
 `bash .ci/run` and the four release checks pass there, every feature is
-built, and no known issue above is a data corruption or a hang. The code of
-commit 87d546f passed `bash .ci/run`, `make model`, `make synth` and
-`make pnr`, and its RTL passed `make gate` on commit 0b5f885, but the
-broadcast hfence.gvma answered while a covered response waits (Known issues)
-is a fault of fence ordering, so it is not released.
+built, and no known issue above is a data corruption or a hang. The RTL of
+commit 87d546f passed `make model`, `make synth`, `make pnr` and `make gate`.
+The RTL has since changed in names, one shared encoder and one shared alive
+flop, and gained simulation-only assertions, so the release checks must run
+again on the commit to be released.
 
 | Check | Passes when | Last result |
 |---|---|---|
