@@ -179,6 +179,7 @@ package tb_pkg;
   `include "tb_floor_tests.svh"
   `include "tb_evict_stream_tests.svh"
   `include "tb_fence_stall_tests.svh"
+  `include "tb_fence_held_tests.svh"
   `include "tb_rules_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
@@ -365,6 +366,10 @@ package tb_pkg;
       end
       "fence_stall_random": begin
         tb_fence_stall_random_test test = new(env);
+        return test;
+      end
+      "fence_held": begin
+        tb_fence_held_test test = new(env);
         return test;
       end
       default: return create_rules_test(name, env);
