@@ -384,6 +384,30 @@ Tests
        toggling in every cycle, in low stretches of 50 to 1,500 cycles with up
        to 200 ready cycles between, or, in 5% of choices, past the response
        bound.
+   * - fence_held
+     - One core holds a translation response back (ready low) while another
+       core fences, and the fence is handshaken a few cycles before the cycle
+       in which that response became valid, in that cycle, or one or two
+       cycles after it. The handshake-to-valid time is first measured on a
+       lookup in the same state, and each offset from -2 to 2 must be met
+       within three passes. The held response is an L1 hit, an L2 hit, a
+       1G-array hit or a walk of a page whose leaf changes first (for a walk,
+       just after its leaf read or 3 cycles before the fence handshake,
+       whichever is earlier). Seeds 1 to 4 (``+group=0`` to ``3``) take every
+       operand form of hfence.gvma, hfence.vvma and sfence.vma with V set
+       over Sv39x4, hfence.gvma with VMID 0 or a GPA for a guest with a bare
+       G stage, and the four host sfence.vma forms, local on seeds 1 and 2
+       and broadcast on seeds 3 and 4, on L1 hits of 4K pages at offsets -4
+       to 2. Seed 5 takes 4K, 64K, 2M and 1G pages over an active G stage,
+       and seed 6 the same over a bare G stage and for the host, from every
+       source at offsets -3 to 2. A covered response valid by t+2 must be
+       accepted before the fence's response becomes valid, an old one must be
+       accepted before the fence's response is, and the page must then show
+       the change on the holding, fencing and warming cores. Seed 7
+       (``+group=6``) holds a response that the fence does not cover
+       (another VMID, ASID or page, the host, or an identity answer), where
+       only the model's answer and the response bound counted from the
+       release are checked.
    * - bank_storm
      - Every core works on the even 4K pages of one 2M region in eight
        contexts (two host, five guest over Sv48x4 or Sv39x4 with one of them
