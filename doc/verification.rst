@@ -745,8 +745,8 @@ the model. It samples every core port in every cycle one time unit before
 the env does, so a fence response is seen before the translations accepted
 in its cycle are checked. A fence response must not become valid while a
 translation response that the fence covers still waits on a port, when that
-response was valid at the fence's take-effect (t+2 for a context fence, the
-handshake cycle for an address fence). Cover is judged from the operands as
+response was valid at the fence's take-effect, the closing edge of t+2 for
+every form. Cover is judged from the operands as
 in the interface's table of fence effects, for RESP_OK answers of requests
 that are not identity requests, and for an address form only when the
 fenced address lies in the combined page of the answer. No leaf of these

@@ -16,11 +16,11 @@ class tb_stall_fence;
   longint last_release;
   bit uncovered_waiting;
 
-  function new(tb_item fence_item, int fence_core, longint cycle, bit context_fence, longint held);
+  function new(tb_item fence_item, int fence_core, longint cycle, longint held);
     item = fence_item;
     core = fence_core;
     handshake = cycle;
-    effect = context_fence ? cycle + 2 : cycle;
+    effect = cycle + 2;
     valid_cycle = -1;
     accept_cycle = -1;
     held_mark = held;
@@ -339,9 +339,7 @@ class tb_stall_watch;
     taken_fences[c][req.id] = fence_handshakes;
     handshakes++;
     if (req.op != OP_TRANSLATE) begin
-      tb_stall_fence fence = new(
-          item, c, env.cycle, req.rs1_x0 || req.op == OP_HFENCE_GVMA, held_cycles
-      );
+      tb_stall_fence fence = new(item, c, env.cycle, held_cycles);
       fences.push_back(fence);
       fence_handshakes++;
     end
