@@ -128,6 +128,7 @@ class tb_tree_env;
   tb_link_monitor monitors[NUM_LINKS][2];
   tb_flit_line lines[NUM_LINKS][2];
   tb_tree_protocol protocol;
+  tb_tree_held_check held;
   tb_random rng;
   longint cycle;
   tb_tree_fence fences[$];
@@ -168,6 +169,7 @@ class tb_tree_env;
           $sformatf("link %0d up (instance %0d to %0d)", l, LINK_CHILD[l], LINK_PARENT[l]), 1'b1);
     end
     protocol = new();
+    held = new(duts);
     cycle = 0;
     reset_count = 0;
     links_after_reset = 1'b1;
@@ -218,8 +220,10 @@ class tb_tree_env;
     bit fence_first[NUM_INSTANCES][NUM_CORES];
     if (in_reset()) begin
       foreach (envs[i]) envs[i].sample();
+      held.clear();
       return;
     end
+    held.sample(cycle);
     foreach (envs[i]) envs[i].check_ports();
     foreach (envs[i]) foreach (envs[i].cores[c]) note_handshake(i, c);
     foreach (envs[i]) foreach (envs[i].cores[c]) envs[i].sample_accept(c);
@@ -693,6 +697,7 @@ class tb_tree_env;
       tb_log::info(monitors[l][0].summary());
       tb_log::info(monitors[l][1].summary());
     end
+    tb_log::info(held.summary());
     tb_log::info($sformatf(
                  "%0d cycles, %0d broadcast fences answered", cycle, protocol.answered_count));
   endfunction

@@ -23,6 +23,7 @@ package tb_tree_pkg;
   localparam int LINK_MAX_TRANSIT = LINK_MAX_DELAY + 2 * int'(SDN_CREDITS);
 
   `include "tb_tree_protocol.svh"
+  `include "tb_tree_held_check.svh"
   `include "tb_tree_env.svh"
   `include "tb_tree_test.svh"
   `include "tb_tree_fence_tests.svh"

@@ -39,6 +39,9 @@ class tb_tree_test extends tb_case_list;
     dkt_dpi_init(longint'(seed), malformed, axi_error);
     build();
     dkt_dpi_seal();
+
+    // the tree tests map every leaf without G, a test that maps a global leaf clears this
+    tree.held.no_globals = 1'b1;
     tree.reset_tree(8, 3);
     body();
     if (!tree.hung()) begin
