@@ -32,6 +32,7 @@ package tb_tree_pkg;
   `include "tb_tree_meet_tests.svh"
   `include "tb_tree_stall_tests.svh"
   `include "tb_tree_link_tests.svh"
+  `include "tb_tree_held_tests.svh"
 
   function automatic tb_tree_test create_tree_test(string name, tb_tree_env env);
     case (name)
@@ -101,6 +102,10 @@ package tb_tree_pkg;
       end
       "bcast_flit_time": begin
         tb_bcast_flit_time_test test = new(env);
+        return test;
+      end
+      "bcast_held": begin
+        tb_bcast_held_test test = new(env);
         return test;
       end
       default: return null;
