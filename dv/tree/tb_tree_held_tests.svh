@@ -211,25 +211,12 @@ class tb_bcast_held_test extends tb_tree_test;
 
   task one_case(int form, int size, bit g_active, int source, bit broadcast);
     bit done = 1'b0;
-    for (int attempt = 0; attempt < 3 && !done && !tree.hung(); attempt++)
-      try_case(form, size, g_active, source, broadcast, done);
-    if (!done)
-      tb_log::error($sformatf(
-                    "%s %s over a %s page: no held response from %s in three attempts",
-                    broadcast ? "broadcast" : "local",
-                    form_name(
-                        form
-                    ),
-                    size_name(
-                        size
-                    ),
-                    source_name(
-                        source, size
-                    )
-                    ));
+    for (int attempt = 0; attempt < ATTEMPTS && !done && !tree.hung(); attempt++)
+      try_case(form, size, g_active, source, broadcast, attempt == ATTEMPTS - 1, done);
   endtask
 
-  task try_case(int form, int size, bit g_active, int source, bit broadcast, output bit done);
+  task try_case(int form, int size, bit g_active, int source, bit broadcast, bit last,
+                output bit done);
     bit host = form / 4 == GROUP_SFENCE_HOST;
     int space = host ? host_by[size] : guest_by[size][g_active];
     longint unsigned base = fresh_page(space);
