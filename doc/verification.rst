@@ -1008,6 +1008,25 @@ one that the interface names. The report lists every request that waited
 longer than the bound without growth, with its covering fences and the
 cycle of the last one.
 
+Every tree test also checks the rule on old answers after retirement from
+the core ports alone (``tb_tree_held_check``). In the cycle in which a fence
+response first becomes valid at its origin, no translation response that the
+fence covers may still wait on a port of an applying instance if it has been
+valid there without a break since the fence's handshake cycle, or since two
+cycles after it in the origin's own instance. Every port's first valid cycle
+is updated before the answers of its cycle are judged, so a response that
+first becomes valid in the answer cycle is not held. The take-effect of an apply in
+another instance is not shown at the ports, so a response that becomes valid
+there after the handshake is not judged. Covered follows the fence table of
+the interface and nothing more. Faults, identity answers, VS-bare
+translations under VS-stage fences, escalations and pages of a VS leaf
+outside the combined page that the response shows are left out, and an ASID
+fence counts only in tests that map no global leaf, which every tree test
+declares. With ``drain_new_port`` and ``drain_head_port`` of the L1 response
+stage tied to 0 in a copy of the RTL, the check reported 63 held responses in
+bcast_stall 1 and 32 in bcast_held 6, and none in any tree test on the
+unchanged design.
+
 ``bcast_flood``, ``bcast_walk_mix`` and ``bcast_flit_delay`` also check the
 restart hold at both ends of every link. An instance that receives a raised
 hold may take no core fence from 4 cycles after its arrival until the fall
@@ -1153,6 +1172,22 @@ reaches for responses accepted from its answer on.
        broadcast answer must wait on its stalled core, a broadcast must be
        handshaken while another instance stalls, and every link with a delay
        of 40 or more must run out of credit.
+   * - bcast_held
+     - A core of one instance holds ready low on a covered translation
+       response while another instance broadcasts a fence of each of the 16
+       forms, at each page size, over a bare and an active G stage (VMID 0
+       for the bare one), with the response coming from an L1 hit, an L2 or
+       1G-array hit or a walk, told apart by latency and reads. A case whose
+       response came from elsewhere is set up again on a new page up to three
+       times and then run as it is, and each line must see every source at
+       every page size. The PBMT of the VS leaf, or of
+       the G leaf for hfence.gvma over an active G stage, changes before the
+       fence. The fence must not be answered within 100 cycles, the held
+       response must show the old tables and be accepted before the answer,
+       and lookups in every instance must then see the change. In the last
+       line local fences of every form must be answered within the response
+       bound while another instance holds, and their own instance must see
+       the change. Each line runs one form group or G stage.
    * - bcast_flit_delay
      - Fences of every form from cores 6 and 7 of every instance, 60% of them
        broadcast and most broadcasts with a remap, over translations on the
@@ -1187,6 +1222,13 @@ credit delay. The root held at most 22 to 25 applies without their dones, so
 the stop at 32 is reached only by ``bcast_apply_room``. ``bcast_walk_mix``
 passes on seeds 1 and 2, with 24 restart holds rising on the links during
 the broadcast streams of seed 1 and no core fence taken inside a hold span.
+
+``bcast_held`` passes on its eight lines under ``make test UNIT=dv/tree``,
+in 18 to 35 seconds each. In the three lines over an active G stage, 10 cases
+meant to hold an L2 hit got a walk that read only the leaf, although the warm
+core's walk of the page had ended 20 cycles before, and were set up again on
+a new page, where they passed. The interface leaves the reads of a lookup
+free, so this is not checked.
 
 ``bcast_stall`` passes on seeds 1 and 2 under ``make test UNIT=dv/tree
 TEST=bcast_stall`` and on seeds 3 and 4 with the same binary. On each seed
@@ -1355,7 +1397,8 @@ and every array write against the fences.
        level). epoch_wrap counts parked fences but does not require one, and
        no tree test meets a floor.
    * - A fence and a response held back by a core
-     - bcast_covered_response, bcast_stall, fence_stall, fence_stall_random
+     - bcast_covered_response, bcast_stall, bcast_held, fence_stall,
+       fence_stall_random
      - The fence is not answered while the covered response waits, no
        answer from before a broadcast fence's change is accepted once the
        fence's response is valid, and the fence is answered within the
