@@ -23,6 +23,7 @@ package tb_tree_pkg;
   localparam int LINK_MAX_TRANSIT = LINK_MAX_DELAY + 2 * int'(SDN_CREDITS);
 
   `include "tb_tree_protocol.svh"
+  `include "tb_tree_held_check.svh"
   `include "tb_tree_env.svh"
   `include "tb_tree_test.svh"
   `include "tb_tree_fence_tests.svh"
@@ -31,6 +32,7 @@ package tb_tree_pkg;
   `include "tb_tree_meet_tests.svh"
   `include "tb_tree_stall_tests.svh"
   `include "tb_tree_link_tests.svh"
+  `include "tb_tree_held_tests.svh"
 
   function automatic tb_tree_test create_tree_test(string name, tb_tree_env env);
     case (name)
@@ -100,6 +102,10 @@ package tb_tree_pkg;
       end
       "bcast_flit_time": begin
         tb_bcast_flit_time_test test = new(env);
+        return test;
+      end
+      "bcast_held": begin
+        tb_bcast_held_test test = new(env);
         return test;
       end
       default: return null;
