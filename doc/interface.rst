@@ -591,7 +591,10 @@ Fences that reach a translation in flight
    A fence reaches a translation that is outstanding when the fence takes
    effect if the fence can remove what that translation is about to return.
    A reached translation is looked up again, unless its response is already
-   valid on the port, and is not filled into the L1.
+   valid on the port or is an L1 hit that becomes valid in cycle t + 3, and
+   is not filled into the L1. Such a hit may carry the old translation, and
+   for the rule of Old answers after retirement it counts as a response valid
+   when the fence took effect.
    Other translations are answered from the lookup or walk already under
    way. A context fence reaches every outstanding translation of the
    contexts it kills. An hfence.gvma with an address reaches every
