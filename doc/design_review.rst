@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed before any RTL was written, by working concrete
 cases through it: operations that meet on the same state, full queues, errors
 and resets in mid-operation, and the budgets. Cases R1 to R6 come from a
-second reading of the plan. Each failing case is given against the plan, and
-each fix as the design has it.
+second reading of the plan, and R7 from a failing random seed. Each failing
+case is given against the plan, and each fix as the design has it.
 
 .. list-table::
    :header-rows: 1
@@ -158,3 +158,20 @@ each fix as the design has it.
        holds new fences at its core ports while any hold in the tree is up.
      - dv/unit/walk restart_limit, dv/unit/sdn hold and relookup, and dv/tree
        restart_limit pass.
+   * - R7
+     - A broadcast hfence.gvma with rs2 x0 appeared to be answered while
+       another core still held a covered translation of a bare G stage on a
+       1 GiB page, valid since before the fence took effect.
+     - none in the design
+     - The response had become valid in the answer cycle itself. The
+       translation was outstanding at the take-effect and was looked up
+       again, as the interface allows. The testbench watch judged the answer
+       before it had updated the first valid cycle of ports with a higher
+       index, and now updates every port first.
+     - dv/tb fence_stall_random 1100 and 1104 pass. dv/tb fence_held (every
+       fence form, local and broadcast, held responses from L1 hits, L2 and
+       1G-array hits and walks at every page size, with a bare and an
+       active G stage) and dv/tree bcast_held pass. The always-on held
+       response checks of both top-level testbenches and the assertions
+       FenceAnswerAfterHeldResponses and HeldAcceptedBeforeDrainDone run in
+       every test.
