@@ -859,6 +859,9 @@ class tb_fence_stall_random_test extends tb_fence_random_test;
     int chosen[$];
     int count = rng.below(4);
     bit past_bound = 1'b0;
+    // a run that reaches half its requests without a stall past the bound gets one now
+    bit force_past = modes_used[PAST_BOUND] == 0 && issued >= requests / 2;
+    if (force_past && count == 0) count = 1;
     phases++;
     phase_end = env.cycle + longint'(rng.range(500, 4000));
     foreach (mode[c]) begin
@@ -872,6 +875,7 @@ class tb_fence_stall_random_test extends tb_fence_random_test;
       int c = rng.below(NUM_CORES);
       int pick = rng.below(100);
       if (mode[c] != READY) continue;
+      if (force_past && !past_bound) pick = 99;
       chosen.push_back(c);
       if (pick < 25) begin
         mode[c] = RATE;
