@@ -2,8 +2,8 @@ class tb_env;
   // handshake to response valid of a request answered without a lookup
   localparam int QUICK_LATENCY = 2;
 
-  // core fences that the rotation may take ahead of a waiting one
-  localparam int ROTATION_LIMIT = 9;
+  // fences of other cores that the rotation may take ahead of a waiting one
+  localparam int ROTATION_LIMIT = 7;
 
   virtual tb_dut_if vif;
   tb_random rng;
@@ -170,7 +170,8 @@ class tb_env;
   endfunction
 
   // A waiting fence with rs1 x0 and no broadcast meets no admission condition that another core
-  // fence does not also meet, so it is eligible in every cycle in which another is taken.
+  // fence does not also meet, so it is eligible in every cycle in which another is taken. The
+  // retry and the tree take turns that the ports do not show, so only core fences are counted.
   function void check_fence_grants();
     int granted = 0;
     foreach (cores[c])
