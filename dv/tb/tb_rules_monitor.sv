@@ -571,6 +571,186 @@ module tb_rules_tree
   end
 endmodule
 
+// a fence answer against the covered responses that waited on a port since its take-effect
+module tb_rules_retire_check
+  import dkt_pkg::*;
+(
+  input logic clk,
+  tb_dut_if dut
+);
+  typedef struct packed {
+    int        core;
+    core_req_t req;
+    longint    handshake;
+    longint    answer;
+  } fence_t;
+
+  longint cycle;
+  core_req_t request[NUM_CORES][NUM_REQ_IDS];
+  longint handshake_cycle[NUM_CORES][NUM_REQ_IDS];
+  bit open[NUM_CORES][NUM_REQ_IDS];
+  longint first_valid[NUM_CORES];
+  bit was_valid[NUM_CORES];
+  bit was_taken[NUM_CORES];
+  fence_t fences[$];
+
+  longint judged;
+  longint held_at_effect;
+  longint reported;
+
+  function automatic void clear();
+    foreach (open[c]) begin
+      foreach (open[c][i]) open[c][i] = 1'b0;
+      first_valid[c] = -1;
+      was_valid[c]   = 1'b0;
+      was_taken[c]   = 1'b0;
+    end
+    fences.delete();
+  endfunction
+
+  initial begin
+    cycle = 0;
+    judged = 0;
+    held_at_effect = 0;
+    reported = 0;
+    clear();
+  end
+
+  function automatic int size_shift(page_size_e size);
+    case (size)
+      SIZE_64K:  return 16;
+      SIZE_2M:   return 21;
+      SIZE_1G:   return 30;
+      SIZE_512G: return 39;
+      default:   return 12;
+    endcase
+  endfunction
+
+  // Only what the fence's own scope names counts, so anything the response does not show is
+  // taken as outside it: faults, global leaves (ASID forms are never judged), VS leaves larger
+  // than the combined page, and VS-bare contexts under hfence.vvma and sfence.vma.
+  function automatic bit covers(core_req_t fence_req, core_req_t req, core_resp_t resp);
+    bit guest;
+    logic [XLEN-1:0] page_mask;
+    if (req.op != OP_TRANSLATE || resp.status != RESP_OK) return 1'b0;
+
+    // identity answers are never cached
+    if (req.satp.mode == MODE_BARE && (!req.virt || req.hgatp.mode == MODE_BARE)) return 1'b0;
+
+    // every combined translation of the VMID, whatever the address
+    if (fence_req.op == OP_HFENCE_GVMA)
+      return req.virt && (fence_req.rs2_x0 || req.hgatp.id[VMID_W-1:0] == fence_req.rs2[VMID_W-1:0]);
+
+    guest = fence_req.op == OP_HFENCE_VVMA || fence_req.virt;
+    if (!fence_req.rs2_x0 || req.virt != guest || req.satp.mode == MODE_BARE) return 1'b0;
+    if (guest && req.hgatp.id[VMID_W-1:0] != fence_req.hgatp.id[VMID_W-1:0]) return 1'b0;
+    if (fence_req.rs1_x0) return 1'b1;
+
+    // fenced page rs1[49:12] inside the combined page, so inside its VS leaf
+    page_mask = ((XLEN'(1) << 50) - 1) & ~((XLEN'(1) << size_shift(resp.size)) - 1);
+    return ((fence_req.rs1 ^ req.rs1) & page_mask) == '0;
+  endfunction
+
+  // A response valid at the answer with its first valid cycle at or before the take-effect was
+  // valid in every cycle between them. An answer before t+2 is judged at t+2 the other way round.
+  function automatic void judge(fence_t fence);
+    longint effect = fence.handshake + 2;
+    longint limit = fence.answer < effect ? fence.answer : effect;
+    judged++;
+    for (int k = 0; k < NUM_CORES; k++) begin
+      core_resp_t resp = dut.core_resp[k];
+      if (!dut.core_resp_valid[k] || first_valid[k] > limit || !open[k][resp.id]) continue;
+      if (!covers(fence.req, request[k][resp.id], resp)) continue;
+      reported++;
+      tb_pkg::tb_log::error($sformatf(
+                            "core %0d fence id %0d handshaken in cycle %0d: response valid in cycle %0d while core %0d still holds a covered translation response id %0d, handshaken in cycle %0d and valid since cycle %0d: %s",
+                            fence.core,
+                            fence.req.id,
+                            fence.handshake,
+                            fence.answer,
+                            k,
+                            resp.id,
+                            handshake_cycle[k][resp.id],
+                            first_valid[k],
+                            tb_pkg::describe_request(
+                                request[k][resp.id]
+                            )
+                            ));
+    end
+  endfunction
+
+  function automatic void step();
+    if (!dut.rst_n) begin
+      clear();
+      return;
+    end
+
+    // first valid cycle of every port before any answer of this cycle is judged
+    for (int c = 0; c < NUM_CORES; c++)
+    if (dut.core_resp_valid[c] && (!was_valid[c] || was_taken[c])) first_valid[c] = cycle;
+
+    // fence answers
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_resp_t resp = dut.core_resp[c];
+      if (!dut.core_resp_valid[c] || first_valid[c] != cycle || !open[c][resp.id] ||
+          request[c][resp.id].op == OP_TRANSLATE)
+        continue;
+      foreach (fences[i])
+      if (fences[i].core == c && fences[i].req.id == resp.id && fences[i].answer < 0)
+        fences[i].answer = cycle;
+    end
+
+    // covered responses held across a take-effect edge
+    foreach (fences[i])
+    if (cycle == fences[i].handshake + 2)
+      for (int k = 0; k < NUM_CORES; k++) begin
+        core_resp_t resp = dut.core_resp[k];
+        if (dut.core_resp_valid[k] && !dut.core_resp_ready[k] && open[k][resp.id] && covers(
+                fences[i].req, request[k][resp.id], resp
+            ))
+          held_at_effect++;
+      end
+
+    for (int i = fences.size() - 1; i >= 0; i--)
+    if (fences[i].answer >= 0 && cycle >= fences[i].handshake + 2) begin
+      judge(fences[i]);
+      fences.delete(i);
+    end
+
+    // acceptances ahead of handshakes, because an id is free again in the cycle of its acceptance
+    for (int c = 0; c < NUM_CORES; c++)
+    if (dut.core_resp_valid[c] && dut.core_resp_ready[c]) open[c][dut.core_resp[c].id] = 1'b0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_req_t req = dut.core_req[c];
+      if (!dut.core_req_valid[c] || !dut.core_req_ready[c]) continue;
+      open[c][req.id] = 1'b1;
+      request[c][req.id] = req;
+      handshake_cycle[c][req.id] = cycle;
+      if (req.op != OP_TRANSLATE)
+        fences.push_back('{core: c, req: req, handshake: cycle, answer: -1});
+    end
+
+    for (int c = 0; c < NUM_CORES; c++) begin
+      was_valid[c] = dut.core_resp_valid[c];
+      was_taken[c] = dut.core_resp_valid[c] && dut.core_resp_ready[c];
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    step();
+    cycle <= cycle + 1;
+  end
+
+  final
+    $display(
+        "[rules] old answers: %0d fence answers judged, %0d covered responses held across a take-effect edge, %0d still held at the answer",
+        judged,
+        held_at_effect,
+        reported
+    );
+endmodule
+
+
 // the lone instance of the single-instance testbench
 module tb_rules_single
   import dkt_pkg::*;
@@ -604,5 +784,10 @@ module tb_rules_single
     .fences         (fences),
     .open_broadcasts(open_broadcasts),
     .memory         (memory)
+  );
+
+  tb_rules_retire_check u_retire (
+    .clk(clk),
+    .dut(dut)
   );
 endmodule
