@@ -50,9 +50,10 @@ The env checks the following in every cycle of every test.
      - At most one fence is handshaken per cycle in an instance.
    * - Context fence admission
      - A waiting fence with rs1 x0 and without ``broadcast`` sees at most
-       nine fences of other cores handshaken before its own, because every
+       seven fences of other cores handshaken before its own, because every
        admission condition of such a fence also holds for any other core
-       fence.
+       fence. Turns of the retry and of the tree's applies are not seen at
+       the ports and are not counted.
    * - Ready after reset
      - Every ready output is low in the first cycle after reset.
    * - Short answers
@@ -836,6 +837,44 @@ back are not counted, in the tree those of any instance.
    * - AXI ids
      - A read offered with an id whose previous beat has not been accepted,
        unless it is accepted in that cycle.
+   * - Old answers after retirement (``dv/tb``)
+     - A fence response that becomes valid while a translation response that
+       the fence covers, and that was valid on a port at the closing edge of
+       t+2 of the fence's handshake, still waits on a port. Requests are
+       followed by core and id from the port handshakes. A response counts
+       as held only when its first valid cycle is t+2 or earlier, so one that
+       becomes valid in the answer cycle does not. A parked fence takes
+       effect later, but a response held from t+2 to the answer was valid in
+       every cycle between.
+
+The old-answer check (``tb_rules_retire_check``) judges cover from the fence
+operands and the request and response alone, and counts only what the
+fence's scope in the interface names. A response is covered when it is
+RESP_OK and its request is not an identity request, and when it is a guest
+request of the fenced VMID for hfence.gvma, or a request of an active VS
+stage of the current VMID (a host request with an active satp for
+sfence.vma with ``virt`` clear) for the rs2 x0 forms of hfence.vvma and
+sfence.vma. For an address form the fenced page (``rs1[49:12]``) must also
+lie in the combined page of the response. The ports do not show a global
+leaf, a VS leaf larger than the combined page, or whether a fault came from
+a cached entry, so forms with an ASID, pages outside the combined page and
+faults are never judged, and neither are VS-bare requests under hfence.vvma
+or sfence.vma. The second sentence of the rule, that no covered translation
+is accepted in or after the cycle in which the fence response is accepted,
+needs the table contents and is checked by the scoreboard with the model
+(see Fences in the model), not by this monitor.
+
+The check was shown to fire on a copy of the RTL in which the fence drain of
+dkt_l1_resp ignores the held port response and the held second-stage hit.
+fence_stall seed 1 then failed with 7 of its first 40 errors from this check
+(74 errors in all, the others from the test's own checks and stale
+translations found by the scoreboard), and fence_stall_random seed 1 with 15
+of its 30 errors. With the port response alone ignored, fence_stall_random
+seed 1 failed with 8 such errors, while fence_stall passed because each of
+its covered fences still became valid only after the held response had been
+accepted. On the unchanged RTL every run of the ``dv/tb``
+tests file passed under ``make test UNIT=dv/tb`` with the check on, apart
+from the six known floor_park and floor_note_park runs.
 
 Each port monitor prints its longest translation ready wait, longest fence
 refusal, M and longest restart hold at the end of the run. The runs below
