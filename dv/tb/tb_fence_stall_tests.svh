@@ -932,6 +932,10 @@ class tb_fence_stall_random_test extends tb_fence_random_test;
     env.randomize_rates();
     foreach (env.cores[c]) env.cores[c].ready_percent = 100;
 
+    // A core held past the response bound stops every answer and, behind the fences that wait for
+    // it, every handshake, so the watchdog allows that hold on top of its usual limit.
+    env.hang_cycles += env.response_bound() + 64;
+
     while (issued < requests && !env.hung) begin
       feed_mixed(2);
       if (env.cycle >= phase_end) next_phase();
