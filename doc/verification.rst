@@ -815,6 +815,52 @@ response held on its port failed HeldAcceptedBeforeDrainDone (the answers
 still waited behind the held hit stage), and a drain table that takes slice
 0 as drained failed the other three, while the fence_stall watch passed.
 
+Seed sweeps of the held-response tests
+--------------------------------------
+
+fence_stall_random failed on seeds 1100 and 1104, run outside the test list,
+with a fence answered while another core was reported to hold a covered
+response. The watch had judged the answer before it updated the first valid
+cycle of ports with a higher index than the answering core, and the
+response had become valid in the answer cycle itself. The watch now updates
+every port first, and both seeds are in the test list.
+
+After that fix the four tests below were run on new seeds outside
+``make test``, each with the plusargs of its test list and a build without
+coverage at ``-O2``, on the testbench of commit 42205ca. The sweep ran for
+about two hours beside other builds and was stopped there, short of the
+1,000 seeds of each stall test and the 200 of each random test that were
+planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Test
+     - Seeds
+     - Result
+   * - dv/tb fence_stall_random
+     - 20001 to 20150
+     - 147 passed. 20038 and 20109 failed on the test's own cover of a core
+       held past the response bound, which 5% of the stall choices make, and
+       20081 on the watchdog, because a hold past a response bound of more
+       than 20,000 cycles stopped every handshake for that long. The test
+       now forces such a hold by half its requests and widens the watchdog by
+       the hold, and the three seeds are in the test list and pass.
+   * - dv/tb fence_random
+     - 30001 to 30029
+     - all passed
+   * - dv/tree bcast_stall
+     - 20001 to 20269
+     - 233 passed. 36 failed on the test's own covers only, 33 on a lookup
+       of a changed page handshaken 2 to 4 cycles after its context fence at
+       the origin and 4 on one that followed the ack of its apply closely
+       (one seed missed both).
+       No check of the design failed.
+   * - dv/tree bcast_random
+     - 30001 to 30050
+     - all passed
+
 Interface rule monitors
 -----------------------
 
