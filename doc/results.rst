@@ -387,15 +387,18 @@ each unit and of the whole run.
 Unit runs
 ~~~~~~~~~
 
-The README lists the last run of each unit, every one with the RTL of the
-README's commit. dkt_walk, dkt_l2_collect, dkt_gtlb, dkt_l1_slice and
-dkt_l2_bank ran on commit 87d546f (3,011 s on three CPUs, 2,584 s on two,
-2,098 s and 1,291 s on three, and 3,081 s on four, at most two at once and
-beside a full-size synthesis or make gate). Four of them gave the same
+The README lists the last run of each unit and whether its RTL is that of
+the README's commit. dkt_gtlb and dkt_wsched ran on commit 326bbf7, after
+the encoder of the walk scheduler merge and the alive flop of the G-TLB probe
+queue changed (3,959 s and 1,241 s, two CPUs each, beside testbench runs).
+dkt_walk, dkt_l2_collect, dkt_l1_slice and dkt_l2_bank ran on commit 87d546f
+(3,011 s on three CPUs, 2,584 s on two, 1,291 s on three and 3,081 s on four,
+at most two at once and beside a full-size synthesis or make gate), as did
+an earlier run of dkt_gtlb (2,098 s on three CPUs). Four of them gave the same
 figures as their runs on older RTL, and dkt_walk came out smaller (29,227
-cells against 29,680). dkt_sdn_relookup, dkt_scrub, dkt_wsched,
-dkt_l2_probe and dkt_vswc ran on commit c1134fc (578 s, 361 s, 1,428 s, 734 s
-and 1,029 s, two CPUs each beside the dkt_ctx run), dkt_ctx on commit a489b9a
+cells against 29,680). dkt_sdn_relookup, dkt_scrub, dkt_l2_probe
+and dkt_vswc ran on commit c1134fc (578 s, 361 s, 734 s and 1,029 s, two CPUs
+each beside the dkt_ctx run), dkt_ctx on commit a489b9a
 (3,742 s on eight CPUs), dkt_l2_huge on commit 1e11668 (1,235 s on two
 CPUs), dkt_l2_front (see below) and dkt_sdn on commit e5b8b8c. The dkt_sdn
 run was held before global routing while dkt_ctx routed, its script stopped

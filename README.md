@@ -261,8 +261,10 @@ DRC violation. Cells are standard cells without the physical-only cells. The
 hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk` for the run.
 
 Every unit was laid out with the RTL of commit 87d546f or with RTL that
-differs from this README's only in simulation-only assertions: dkt_walk,
-dkt_l2_collect, dkt_gtlb, dkt_l1_slice and dkt_l2_bank on commit 87d546f, the
+differs from this README's only in simulation-only assertions: dkt_gtlb and
+dkt_wsched on commit 326bbf7, whose RTL is that of this README's commit (3,959 s
+for both, two CPUs each), dkt_walk, dkt_l2_collect, dkt_l1_slice and
+dkt_l2_bank on commit 87d546f, the
 others on commits c1134fc, a489b9a, e5b8b8c and 1e11668, and dkt_l2_front on
 4f78157 with the configuration of the next commit, whose RTL is the same. In
 the RTL column, "this" marks a unit whose synthesized RTL is that of this
@@ -273,7 +275,7 @@ README's commit, and "87d546f" a unit whose RTL has changed since its run.
 |---|---|---|---|---|---|---|
 | dkt_sdn_relookup | this | 360 | +877.5, +935.8 ps | +16.6, +1.5 ps | 2 ps | pass |
 | dkt_scrub | this | 412 | +1,362.4, +1,578.3 ps | +22.4, +3.1 ps | 2 ps | pass |
-| dkt_wsched | 87d546f | 3,868 | +346.6, +681.5 ps | +9.7, +1.2 ps | 2 ps | pass |
+| dkt_wsched | this | 3,839 | +365.5, +685.7 ps | +9.7, +0.9 ps | 2 ps | pass |
 | dkt_l2_probe | this | 4,611 | +1,075.3, +1,433.6 ps | +8.7, +1.6 ps | 2 ps | pass |
 | dkt_vswc | this | 7,075 | +544.5, +1,132.0 ps | +13.2, +1.6 ps | 2 ps | pass |
 | dkt_l2_front | this | 7,881 | +235.4, +591.6 ps | +21.1, +9.2 ps | 10 ps | pass |
@@ -283,7 +285,7 @@ README's commit, and "87d546f" a unit whose RTL has changed since its run.
 | dkt_l2_collect | this | 13,639 | +155.9, +551.0 ps | +21.1, +10.3 ps | 10 ps | pass |
 | dkt_l1_slice | this | 20,957 | +372.7, +780.7 ps | +30.9, +0.2 ps | 2 ps | pass |
 | dkt_l2_bank (8 macros) | this | 25,521 | +244.9, +674.9 ps | +55.7, +1.7 ps | 2 ps | pass |
-| dkt_gtlb (8 macros) | 87d546f | 26,308 | +71.8, +576.5 ps | +52.5, +1.4 ps | 2 ps | pass |
+| dkt_gtlb (8 macros) | this | 26,192 | +95.3, +572.0 ps | +51.7, +1.4 ps | 2 ps | pass |
 | dkt_walk | this | 29,227 | +847.3, +924.0 ps | +50.7, +7.8 ps | 10 ps | pass |
 
 dkt_ctx missed hold at the fast corner by 3.3 ps on two endpoints with a
