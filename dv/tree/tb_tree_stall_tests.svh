@@ -18,6 +18,13 @@ class tb_stall_change;
   bit kills_context;
   int space;
   longint unsigned va;
+  bit steered;
+  bit offer_held;
+  int held_core;
+  longint held_from;
+  tb_stall_request probes[$];
+  tb_bcast seen;
+  longint sought;
 
   function new(tb_tree_fence made, int changed, bit context_fence, int space_index,
                longint unsigned address);
@@ -26,6 +33,12 @@ class tb_stall_change;
     kills_context = context_fence;
     space = space_index;
     va = address;
+    steered = 1'b0;
+    offer_held = 1'b0;
+    held_core = -1;
+    held_from = -1;
+    seen = null;
+    sought = -1;
   endfunction
 endclass
 
@@ -41,6 +54,13 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
   localparam int LONG_EXTRA = 1000;
 
   localparam int PROBE_CORE = 5;
+  localparam int ORIGIN_CLOSE_FIRST = 2;
+  localparam int ORIGIN_CLOSE_LAST = 4;
+  localparam int REMOTE_CLOSE_LAST = 8;
+  localparam int PROBE_IDS_OUTSIDE = 8;
+  localparam int PROBE_IDS_REMOTE = 12;
+  localparam int PROBE_IDS_STEER = 3;
+  localparam int PROBE_QUICK = 8;
 
   localparam int MODE_LOW = 0;
   localparam int MODE_TOGGLE = 1;
@@ -54,6 +74,8 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
 
   tb_stall_request watched[$];
   tb_stall_change changes[$];
+  tb_stall_change steered[NUM_INSTANCES];
+  bit steering;
 
   // cover counts
   int bcast_forms_seen[NUM_FORMS];
@@ -92,6 +114,8 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
     origin_old_offset_max = -1000;
     remote_old_offset_max = -1000;
     local_completion_max = 0;
+    foreach (steered[i]) steered[i] = null;
+    steering = 1'b0;
     foreach (stalling[i, c]) begin
       stalling[i][c] = 1'b0;
       stall_mode[i][c] = MODE_HIGH;
@@ -156,14 +180,20 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
 
   // Core 5 of every instance mostly looks up the page of the newest open change, its own
   // instance's first, so that lookups are handshaken all around the handshake, apply and ack
-  // of its fence.
+  // of its fence. Around a steered context fence it looks up only that page.
   function void translate(int node, int core);
     int space = random_space(rng.percent(70));
     longint unsigned va = random_page(space) + longint'(rng.below(512) * 8);
     int pick = rng.below(10);
     tb_item item;
     tb_stall_request entry;
-    if (core == PROBE_CORE && changes.size() > 0 && rng.percent(80)) begin
+    tb_stall_change aim = core == PROBE_CORE ? steer_target(node) : null;
+    if (core == PROBE_CORE && !probe_room(node, aim)) return;
+    if (aim != null) begin
+      space = aim.space;
+      va = (aim.va & ~64'hfff) + longint'(rng.below(512) * 8);
+      pick = 0;
+    end else if (core == PROBE_CORE && changes.size() > 0 && rng.percent(80)) begin
       tb_stall_change target = changes[$];
       foreach (changes[k]) if (changes[k].fence.origin == node) target = changes[k];
       space = target.space;
@@ -181,6 +211,7 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
     );
     entry = new(node, space, item);
     watched.push_back(entry);
+    if (aim != null) aim.probes.push_back(entry);
     sent++;
   endfunction
 
@@ -256,6 +287,14 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
     else begin
       tb_stall_change change = new(fence, dkt_dpi_version(), context_form(form), space, va);
       changes.push_back(change);
+      if (steering && change.kills_context && steered[node] == null) begin
+        change.steered = 1'b1;
+        change.offer_held = 1'b1;
+        change.held_core = core;
+        change.held_from = tree.cycle;
+        steered[node] = change;
+        tree.envs[node].cores[core].valid_percent = 0;
+      end
     end
   endfunction
 
@@ -328,7 +367,8 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
       // take-effect at the origin
       if (entry.node == fence.origin) begin
         offset = item.accept_cycle - fence.item.accept_cycle;
-        if (offset >= 2 && offset <= 4) origin_close++;
+        if (offset >= longint'(ORIGIN_CLOSE_FIRST) && offset <= longint'(ORIGIN_CLOSE_LAST))
+          origin_close++;
         if (!old) continue;
         if (offset > origin_old_offset_max) origin_old_offset_max = offset;
         if (offset >= 2)
@@ -348,7 +388,9 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
       if (seen == null) continue;
       mark = applied_by(seen, entry.node);
       arrival = apply_arrival(seen, entry.node);
-      if (mark >= 0 && item.accept_cycle > mark && item.accept_cycle <= mark + 8) remote_close++;
+      if (mark >= 0 && item.accept_cycle > mark &&
+          item.accept_cycle <= mark + longint'(REMOTE_CLOSE_LAST))
+        remote_close++;
       if (!old) continue;
       if (arrival >= 0 && item.accept_cycle - arrival > remote_old_offset_max)
         remote_old_offset_max = item.accept_cycle - arrival;
@@ -395,13 +437,133 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
     watched_until = now;
   endfunction
 
+  // steering of the probe cores
+
+  // the ack or done of a steered fence's apply in another instance, once sent
+  function longint remote_mark(tb_stall_change change, int node);
+    if (change.seen == null && change.sought != tree.cycle) begin
+      change.sought = tree.cycle;
+      for (int f = tree.protocol.fences.size() - 1; f >= 0 && change.seen == null; f--)
+      if (tree.protocol.fences[f].item == change.fence.item) change.seen = tree.protocol.fences[f];
+    end
+    if (change.seen == null) return -1;
+    return applied_by(change.seen, node);
+  endfunction
+
+  function bit remote_open(tb_stall_change change, int node);
+    longint mark = remote_mark(change, node);
+    return mark < 0 || tree.cycle <= mark + longint'(REMOTE_CLOSE_LAST);
+  endfunction
+
+  // An origin looks up the page of its own steered change from the fence's offer until a few
+  // cycles after its handshake. Another instance looks up the page of a steered fence already
+  // handshaken elsewhere until a few cycles after it has applied it.
+  function tb_stall_change steer_target(int node);
+    if (steered[node] != null) return steered[node];
+    for (int k = changes.size() - 1; k >= 0; k--)
+    if (changes[k].steered && changes[k].fence.origin != node &&
+        changes[k].fence.item.accept_cycle >= 0 && !changes[k].fence.item.answered &&
+        remote_open(
+            changes[k], node
+        ))
+      return changes[k];
+    return null;
+  endfunction
+
+  // Lookups of a killed page were seen to walk for up to a thousand cycles, so the probe core
+  // uses only some of its request ids outside the lookups close to a steered fence, and fewer
+  // close to an apply than close to the fence at its origin. Before the handshake of its own
+  // steered fence it keeps at most PROBE_IDS_STEER in use, because the instance looks up every
+  // reached translation again and new lookups were seen to wait behind them.
+  function bit probe_room(int node, tb_stall_change aim);
+    tb_core_agent probe = tree.envs[node].cores[PROBE_CORE];
+    int used = probe.in_flight() + probe.queue.size() + (probe.current != null ? 1 : 0);
+    int limit = PROBE_IDS_OUTSIDE;
+    if (aim != null && aim.fence.origin == node)
+      limit = aim.fence.item.accept_cycle >= 0 ? NUM_REQ_IDS : PROBE_IDS_STEER;
+    else if (aim != null && aim.fence.origin != node && remote_mark(aim, node) >= 0)
+      limit = PROBE_IDS_REMOTE;
+    return used < limit;
+  endfunction
+
+  // A steered fence is offered once the probe core has drained to its few lookups and a lookup
+  // of the page has hit, so that the lookups around the handshake hit until the take-effect.
+  // It waits at most the longest low stretch.
+  function void offer_steered();
+    foreach (steered[i]) begin
+      tb_stall_change change = steered[i];
+      tb_core_agent probe = tree.envs[i].cores[PROBE_CORE];
+      bit warm = 1'b0;
+      if (change == null || !change.offer_held) continue;
+      foreach (change.probes[p])
+      if (change.probes[p].item.answered)
+        warm = change.probes[p].item.answer_cycle - change.probes[p].item.accept_cycle <=
+            longint'(PROBE_QUICK);
+      if (!steering || (warm && probe.in_flight() < PROBE_IDS_STEER) ||
+          tree.cycle - change.held_from >= longint'(LOW_MAX)) begin
+        change.offer_held = 1'b0;
+        tree.envs[i].cores[change.held_core].valid_percent = 100;
+      end
+    end
+  endfunction
+
+  function void end_steering();
+    foreach (steered[i])
+    if (steered[i] != null && steered[i].fence.item.accept_cycle >= 0 &&
+        tree.cycle > steered[i].fence.item.accept_cycle + longint'(REMOTE_CLOSE_LAST))
+      steered[i] = null;
+  endfunction
+
+  // lookups close to the take-effect of a steered fence, at its origin or after an apply, that
+  // are not answered yet
+  function bit close_open(tb_stall_change change);
+    int origin = change.fence.origin;
+    longint fence_accept = change.fence.item.accept_cycle;
+    if (tree.cycle <= fence_accept + longint'(ORIGIN_CLOSE_LAST)) return 1'b1;
+    foreach (tree.envs[i]) if (i != origin && remote_open(change, i)) return 1'b1;
+    foreach (change.probes[p]) begin
+      tb_item item = change.probes[p].item;
+      longint mark;
+      if (item.answered || item.accept_cycle < 0) continue;
+      if (change.probes[p].node == origin) begin
+        if (item.accept_cycle >= fence_accept + longint'(ORIGIN_CLOSE_FIRST) &&
+            item.accept_cycle <= fence_accept + longint'(ORIGIN_CLOSE_LAST))
+          return 1'b1;
+        continue;
+      end
+      mark = remote_mark(change, change.probes[p].node);
+      if (item.accept_cycle > mark && item.accept_cycle <= mark + longint'(REMOTE_CLOSE_LAST))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Lookups handshaken after a context fence takes effect miss and walk again, often for
+  // hundreds of cycles. A stalling core therefore holds ready low after it broadcast a steered
+  // fence until the lookups close to its take-effect are answered, for at most the longest low
+  // stretch, so that the fence's answer comes after them.
+  function void hold_answers();
+    foreach (changes[k]) begin
+      tb_stall_change change = changes[k];
+      tb_item fence = change.fence.item;
+      if (!change.steered || fence.accept_cycle < 0 || fence.answered ||
+          !stalling[change.fence.origin][fence.core] ||
+          tree.cycle - fence.accept_cycle > longint'(LOW_MAX))
+        continue;
+      if (close_open(change)) tree.envs[change.fence.origin].cores[fence.core].ready_percent = 0;
+    end
+  endfunction
+
   task step();
     step_stalls();
+    hold_answers();
     release_leaves();
     watch_tags();
     watch_fences();
     @(posedge tree.envs[0].vif.clk);
     check_answers();
+    offer_steered();
+    end_steering();
   endtask
 
   // Every request open at the release is answered within the response bound of the release,
@@ -411,6 +573,8 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
     longint phase_last = 0;
     tb_stall_request open[$];
     tb_tree_fence waiting[$];
+    steering = 1'b0;
+    offer_steered();
     stop_stalls(100);
     foreach (tree.envs[i]) tree.envs[i].set_rates(100, 100);
     released = tree.cycle;
@@ -507,6 +671,7 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
         tree.envs[i].cores[c].ready_percent = c == PROBE_CORE ? 100 : rng.range(50, 100);
         if (c >= 6) start_stall(i, c);
       end
+    steering = 1'b1;
     stop = tree.cycle + longint'(phase_cycles);
     while (tree.cycle < stop && !tree.hung()) begin
       for (int i = 0; i < NUM_INSTANCES; i++) begin
@@ -541,6 +706,7 @@ class tb_bcast_stall_test extends tb_tree_stress_test;
         tree.envs[i].cores[c].ready_percent = c >= 6 || c == PROBE_CORE ? 100 : rng.range(60, 100);
         if (i == stalled) start_stall(i, c);
       end
+    steering = 1'b1;
     stop = tree.cycle + longint'(phase_cycles);
     while (tree.cycle < stop && !tree.hung()) begin
       for (int i = 0; i < NUM_INSTANCES; i++) begin
