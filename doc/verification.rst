@@ -1152,7 +1152,15 @@ reaches for responses accepted from its answer on.
        broadcast, an old answer must be held across its fence's handshake, a
        broadcast answer must wait on its stalled core, a broadcast must be
        handshaken while another instance stalls, and every link with a delay
-       of 40 or more must run out of credit.
+       of 40 or more must run out of credit. In the first five phases each
+       origin steers one context fence with a change at a time, offered once
+       core 5 there hits on its page (at most 1,500 cycles later), with core 5
+       looking up only that page until 8 cycles after the fence's handshake
+       (elsewhere until 8 cycles after the ack or done) and a stalling
+       fencing core holding ready low until those lookups are answered. Some
+       lookups of a changed page handshaken 2 to 4 cycles after its context
+       fence at the origin, and some up to 8 cycles after an ack or done
+       elsewhere, must be answered before the fence.
    * - bcast_flit_delay
      - Fences of every form from cores 6 and 7 of every instance, 60% of them
        broadcast and most broadcasts with a remap, over translations on the
