@@ -855,8 +855,9 @@ planned.
      - 233 passed. 36 failed on the test's own covers only, 33 on a lookup
        of a changed page handshaken 2 to 4 cycles after its context fence at
        the origin and 4 on one that followed the ack of its apply closely
-       (one seed missed both).
-       No check of the design failed.
+       (one seed missed both). No check of the design failed. With the
+       steering of the probe core around context fences that the test now
+       has, all 36 seeds are in the test list and pass.
    * - dv/tree bcast_random
      - 30001 to 30050
      - all passed

@@ -139,11 +139,12 @@ report or report section.
 
 Wall times of `bash .ci/run` on clean clones with an empty HOME, measured on
 earlier commits with fewer tests. The conditions of each run are given in
-`doc/results.rst`. On commit e72ba34, with eight CPUs shared with a layout
-run and `make gate`, `bash .ci/run` took 1,811 s (make test 930 s, make
-mutants 880 s, and make lint 247 s, make elab 450 s and make formal 156 s
-beside make test). The two-CPU time was not measured again. The table below
-is older.
+`doc/results.rst`. On commit cab3b43, with eight CPUs shared with a few
+testbench runs, `bash .ci/run` took 1,912 s (make test 1,138 s with 221 runs,
+make mutants 770 s, and make lint 103 s, make elab 79 s and make formal 77 s
+beside make test). Since then 32 runs of `bcast_stall` of about 60 to 90 s
+each joined the test list. The two-CPU time was not measured again. The
+table below is older.
 
 | Target | Eight CPUs | Two CPUs |
 |---|---|---|
@@ -198,14 +199,14 @@ of four instances two hops deep (root, two children, one grandchild).
 
 ### Coverage
 
-Measured by `make coverage` in `bash .ci/run` on commit e72ba34 (132 runs of the unit
+Measured by `make coverage` in `bash .ci/run` on commit cab3b43 (140 runs of the unit
 testbenches, every `dv/tree` run and a `dv/tb` subset, merged). The figures by unit are in
 `doc/verification.rst`.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Line coverage of `rtl/` | at least 90% | 100.0% (1,295 of 1,295) |
-| Branch coverage of `rtl/` | at least 90% | 99.4% (799 of 804) |
+| Line coverage of `rtl/` | at least 90% | 100.0% (1,315 of 1,315) |
+| Branch coverage of `rtl/` | at least 90% | 99.4% (815 of 820) |
 | Cover properties and test plan cover points | every one hit | every one hit |
 
 ### Synthesis
@@ -331,7 +332,7 @@ again on the commit to be released.
 
 | Check | Passes when | Last result |
 |---|---|---|
-| `bash .ci/run` | every target passes on a clean clone with an empty HOME | passed on commit e72ba34, whose code is that of 87d546f (see Times) |
+| `bash .ci/run` | every target passes on a clean clone with an empty HOME | passed on commit cab3b43 (see Times) |
 | `make model` | every model finishes without error within five minutes | no error on commit 87d546f |
 | `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 87d546f |
 | `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | every unit passes with the RTL of commit 87d546f (see Layout), run unit by unit |
