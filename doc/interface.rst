@@ -120,9 +120,9 @@ Handshakes
 The core ports and the AXI channels use valid and ready. A transfer takes
 place in a cycle in which both are high. A sender keeps valid and its payload
 stable until the transfer. The block applies the same rule to its own valid
-outputs, and no valid output of the block depends combinationally on a ready
-input. While an input valid is high its whole payload must be known (no X or
-Z). A payload output carries no meaning while its valid is low.
+outputs. While an input valid is high its whole payload must be known (no X or
+Z). A payload output carries no meaning while its valid is low. ``axi_ar_o``
+is not reset and can be unknown until ``axi_ar_valid_o`` is first asserted.
 
 ``core_req_ready_o`` is meaningful only while ``core_req_valid_i`` is high.
 For a translation it depends on the state of the slice alone. For a fence it
@@ -153,6 +153,17 @@ and may be offered again in that same cycle. Every response carries the id of
 an outstanding request of its core. Translations and fences share the ids.
 
 The shootdown links use credits instead of ready (see Shootdown links).
+
+Port timing
+   Every output except ``core_req_ready_o`` is driven from flops through
+   logic that no input reaches. ``axi_ar_valid_o``, ``axi_ar_o``,
+   ``axi_r_ready_o`` and every flit and credit output come straight from a
+   flop. ``core_req_ready_o`` is formed combinationally from
+   ``core_req_valid_i`` and ``core_req_i`` of every core, and also from
+   ``strap_i``. The block is constrained at a 2.6 ns clock (384 MHz) with
+   30% of the period left to the logic outside it on every input and every
+   output, so a path from a request input to ``core_req_ready_o`` has 40% of
+   the period inside the block.
 
 Core request
 ------------
