@@ -196,7 +196,9 @@ Core request
      - Fence: the instruction names x0 as rs2. Ignored for translate.
    * - ``broadcast``
      - 136
-     - Fence: send the fence to every instance. Ignored for translate.
+     - Fence: apply the fence in every instance of the tree. With the bit
+       clear (a local fence) it acts on its own instance only. Ignored for
+       translate.
    * - ``access``
      - 135:134
      - Access type. HLVX and every other load are ACC_LOAD.
@@ -872,12 +874,15 @@ order.
        effect (see Table changes).
    * - A fence and an identity request
      - The identity answer is never cached, so no fence changes it.
-   * - A request with a new context (V, satp or hgatp changed) and earlier
-       requests of the old one
-     - Every request is translated in the context carried by its own
-       payload. Allocating a context, or evicting an unused one when a table
-       is full, has no effect at the ports other than latency and later
-       walks.
+   * - A CSR write on a core (V, satp, vsatp, hgatp, sstatus or vsstatus)
+       and requests in flight
+     - The block has no software-visible registers and keeps no copy of
+       the CSRs. Every request is translated in the context carried by its
+       own payload and checked with its own ``access``, ``priv_s``,
+       ``hlvx``, ``sum``, ``mxr`` and ``vmxr``, also when it hits an entry
+       filled for a request that carried other values. Allocating a context,
+       or evicting an unused one when a table is full, has no effect at the
+       ports other than latency and later walks.
    * - A context eviction and a fence
      - An eviction uses the second fence stage only in a cycle in which no
        fence is in the first, so a handshaken fence keeps its two-cycle
@@ -956,7 +961,9 @@ AXI read master
      - Meaning
    * - ``id``
      - 70:67
-     - Id of the read answered. It must name a read that is outstanding.
+     - Id of the read answered. It must name an outstanding read, one whose
+       AR handshake took place in an earlier cycle and whose beat has not yet
+       been accepted.
    * - ``data``
      - 66:3
      - The page-table entry.
