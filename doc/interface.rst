@@ -1088,8 +1088,9 @@ and its credit returns in the cycle after it leaves the buffer. A response is
 consumed in the cycle in which it arrives and its credit returns in the next
 cycle, so responses never wait behind requests. Within each class a link
 delivers flits in the order sent. Where a response and a request are both
-ready for one link, the response is sent first, and a hold change goes ahead
-of an ack or a done.
+ready for one link, the response is sent first, and the request also waits
+while the response waits for a response-class credit. A hold change goes
+ahead of an ack or a done.
 
 .. list-table:: Flit fields
    :header-rows: 1
