@@ -162,8 +162,8 @@ Port timing
    ``core_req_valid_i`` and ``core_req_i`` of every core, and also from
    ``strap_i``. The block is constrained at a 2.6 ns clock (384 MHz) with
    30% of the period left to the logic outside it on every input and every
-   output, so a path from a request input to ``core_req_ready_o`` has 40% of
-   the period inside the block.
+   output, and 5% as the minimum delay for hold. A path from a request input
+   to ``core_req_ready_o`` therefore has 40% of the period inside the block.
 
 Core request
 ------------
