@@ -10,60 +10,88 @@ by a shootdown tree. The ports, encodings and ordering rules are specified in
 `doc/interface.rst`, and the design is described in `doc/architecture.rst`.
 
 ```
-                    core 0 .. core 7
-                         |     ^
-                         v     |
-   +---------------------------+------+        +------------------------+
-   | dkt_l1   8 slices x 64 entries,  |<------>| dkt_ctx  VMID 64,      |
-   |          8 miss slots each       |        | context 128, epochs    |
-   +-------+-----------------^--------+        +----^--------------^----+
-           | lookups         | L2 hits              | fences       | floors
-           v                 |                      |              |
-   +-------------------------+--------+        +----+-----+  +-----+-----+
-   | dkt_l2   4 SRAM banks 128 x 8,   |<-------+ dkt_sdn  |  | dkt_scrub |
-   |          32-entry 1G array       | probes | fences,  |  | sweeps L2 |
-   +-------+--------------------------+        | tree     |  | and G-TLB |
-           | misses, 4 lanes                   +----+-----+  +-----------+
-           v                                        |
-   +----------------------------------+        one up link, two down links
-   | dkt_wsched  merge, allocation,   |        of the shootdown tree
-   |             results to slices    |
-   +-------+-----------------^--------+
-           | starts          | results
-           v                 |
-   +-------------------------+--------+        +------------------------+
-   | dkt_walk  16 walkers, dkt_pte    |<------>| dkt_vswc, dkt_gtlb     |
-   |           checks, fill commit    |        | walk caches            |
-   +-------+--------------------------+        +------------------------+
-           | AXI4 read, 64-bit, 16 ids
-           v
-         memory
+                         core 0 .. core 7
+                              |    ^
+                              v    |
+  +-----------------------------------------+   resolve   +----------------------+
+  | dkt_l1   8 slices, 64 entries each,     |<----------->| dkt_ctx              |
+  |          8 miss slots each              |             | VMID table 64,       |
+  +----+-----------^----------^---------^---+             | context table 128,   |
+       | lookups   | hits     | walk    | fences,         | 8-bit epochs         |
+       v           |          | results | drains          +---^-------------^----+
+  +----------------+-------+  |         v                     | commands    | sweeps
+  | dkt_l2   4 banks of    |  |    +----------------------+   |             |
+  | 128 sets x 8 ways,     |  |    | dkt_sdn              +---+       +-----+-----+
+  | 1G array of 32         |  |    | fence grant, tree    |           | dkt_scrub |
+  +----+-------------------+  |    +---^--------------^---+           +-----------+
+       | misses, 4 lanes      |        | restart hold | one up link,
+       v                      |    +---+----------+   | two down links
+  +------------------------+  |    | dkt_sdn_     |   v
+  | dkt_wsched  merge,     +--+    | relookup     |  shootdown tree
+  | oldest-first start     |       +--------------+
+  +----+-----------^-------+
+       | starts    | results
+       v           |
+  +----------------+-------+       +-------------------------+
+  | dkt_walk  16 walkers,  |<----->| dkt_vswc  64 entries    |
+  | step pipeline with     |       | dkt_gtlb  512 entries,  |
+  | dkt_pte, fill commit   |       | 4-way, G walk cache 32  |
+  +----+-------------------+       +-------------------------+
+       | AXI4 read, 64-bit, 16 ids
+       v
+     memory
 ```
 
-The drawing leaves out two groups of lines. dkt_ctx drives the kill and probe
-of a fence to the slices, the L2, the walkers and the walk caches, and
-dkt_walk commits its fills to the L2 and the walk caches.
+The drawing leaves out four groups of lines. dkt_ctx sends the kill and
+the address probes of every fence to the slices, the L2, the walkers and the
+walk caches. dkt_walk commits its fills to the L2 and the walk caches.
+dkt_scrub offers the sets of the L2 banks and the G-TLB to their arbiters.
+dkt_sdn_relookup is instantiated by dkt_top beside dkt_sdn and watches the
+L2 requests of the slices and the walk results.
 
 ## Features
 
-- Eight core ports, one lookup per cycle each, two-cycle L1 hit.
-- 64-entry fully associative L1 slices with 4K, 64K, 2M and 1G pages and two
-  current contexts per slice, selected by V.
-- 4,096-entry L2 of combined translations in four banks of single-port SRAM,
-  with a size permutation that keeps one lookup's probes in different banks,
-  and a 32-entry 1G array.
-- 16 two-stage walkers sharing one step pipeline, a 64-entry VS walk cache,
-  a 512-entry G-stage TLB and a 32-entry G walk cache.
-- 64-entry VMID table and 128-entry context table with 8-bit epochs, used
-  bits, floors and a background scrubber with a bounded urgent mode.
+- One clock at 2.6 ns (about 385 MHz) at the ASAP7 slow corner, and one
+  active-low asynchronous reset.
+- Eight core ports with valid/ready request and response structs, one
+  lookup per cycle each, a two-cycle L1 hit and eight lookups per cycle at
+  L1 hit.
+- Eight L1 slices of 64 entries, fully associative, with 4K, 64K (Svnapot),
+  2M and 1G pages, two current contexts per slice selected by V, and eight
+  miss slots per slice.
+- A 4,096-entry L2 of combined guest-virtual to host-physical translations,
+  in four banks of 1,024 entries (128 sets of 8 ways) on single-port SRAM
+  macros, with a placement that puts the 4K, 64K and 2M probes of one
+  lookup in three different banks, and a 32-entry 1G array. An L1 miss that
+  hits in the L2 is answered within 8 cycles.
+- 16 nested walkers sharing one step pipeline, under Sv39 and Sv48 over
+  Sv39x4 and Sv48x4 and bare at either stage, selected at run time, with
+  Svpbmt. A cold Sv48-over-Sv48x4 4K walk reads memory 24 times, and once
+  with the walk caches warm.
+- A 64-entry VS walk cache, a 512-entry 4-way G-stage TLB on SRAM macros and
+  a 32-entry G walk cache.
+- Page faults, guest-page faults with the GPA for htval, and access faults
+  from AXI SLVERR and DECERR. A walk that ends on a malformed PTE or an
+  AXI error fills nothing.
+- A 64-entry VMID table and a 128-entry context table with 8-bit epochs.
+  Every entry carries its context index and epoch, so a fence that advances
+  an epoch kills its entries in every array at once. Used bits and floors
+  keep an epoch from advancing onto a value that an array still holds, and
+  a background scrubber with a bounded urgent mode moves the floors.
 - sfence.vma, hfence.vvma and hfence.gvma in every operand form. A context
-  fence takes effect for lookups handshaken two cycles after it, and a fence
-  is answered only once every response formed before it has been accepted.
-- Broadcast fences over the shootdown tree: one up-link and two down-links of
-  96-bit flits with two credit classes, root ordering, in-order acks, and a
-  hold of new fences while a walk has been restarted twice by fences or a
-  translation has been looked up again twice because fences made its result
-  stale.
+  fence takes effect for lookups handshaken two cycles after it, a walk whose
+  epoch moved or that a fence poisoned fills nothing, and a fence is
+  answered only once every response formed before it has been accepted.
+- Broadcast fences over a shootdown tree of up to eight instances: one
+  up-link and two down-links of 96-bit flits with two credit classes of
+  four credits, root ordering and in-order acks. In a tree of four
+  instances with every walker busy and no link delay, a broadcast fence is
+  answered within 64 cycles. New fences are held while a walk has been
+  restarted twice by fences, or a translation has been looked up again
+  twice because fences made its result stale.
+- Oldest-first walker allocation, free-entry allocation, duplicate-miss
+  merge and shootdown-ack reduction built from the log-depth trees of
+  `rtl/lib`.
 - AXI4 64-bit read master with 16 IDs, one per walker.
 - C header `include/dkt_regs.h` with the encodings seen at the ports.
 
@@ -92,13 +120,16 @@ What is not yet done or not yet measured is listed under known issues below.
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-rumur for the models, OpenROAD-flow-scripts for synthesis and layout, and
-Icarus Verilog 13 for the flop comparison and the reset check of the netlist.
+eqy for the mutant rows proved equivalent, rumur for the models,
+OpenROAD-flow-scripts for synthesis and layout, and Icarus Verilog 13 for
+the flop comparison and the reset check of the netlist.
 
 Every landing passes `bash .ci/run`, which runs `make lint`, `make elab`,
 `make test`, `make formal`, `make mutants` and `make coverage` on a clean
-clone. It needs Verilator, slang, Yosys and SymbiYosys on PATH and installs
-the other packages it uses from apt. `make model`, `make synth`, `make pnr`
+clone. It needs Verilator, slang, Yosys, SymbiYosys and eqy on PATH and
+installs the other packages it uses from apt. It checks the first four
+before it starts, and a missing eqy fails the row of `make mutants` that it
+proves. `make model`, `make synth`, `make pnr`
 and `make gate` run only for a release. `doc/flow.rst` describes how the
 builds share their jobs and how coverage and mutants reuse the runs of make
 test.
@@ -107,15 +138,20 @@ test.
 |---|---|
 | `make lint` | Verilator -Wall and slang on every file list |
 | `make elab` | Yosys elaboration of the whole block, no latch, loop, undriven or multiply driven net |
-| `make test` | every unit testbench and both top-level testbenches (`UNIT=dv/tb`, `UNIT=dv/tree`, `TEST=name` to select) |
+| `make test` | every unit testbench and both top-level testbenches (`UNIT=dv/unit/<unit>`, `UNIT=dv/tb` or `UNIT=dv/tree` and `TEST=<name or glob>` to select) |
 | `make formal` | SymbiYosys proofs of the common library, the walk scheduler, the walk request issue, the epoch registers, the shootdown link and the ack tracker, and the same properties as assertions in Verilator |
-| `make mutants` | the enabled rows of the mutant table |
+| `make mutants` | the enabled rows of the mutant table `dv/mutants/table.tsv` |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` on the runs listed in `dv/coverage/runs` (unit testbenches, every `dv/tree` run and a `dv/tb` subset), at least 90% of lines and branches |
 | `make model` | the rumur models of the fence and tree protocols (outside CI) |
 | `make synth` | ASAP7 synthesis of `dkt_top` and slow-corner timing of the netlist (outside CI) |
-| `make pnr` | ASAP7 layout of every unit at the reduced sizes, timed at both corners (outside CI, `PNR_UNITS` to select) |
+| `make pnr` | ASAP7 layout at the reduced sizes of the 14 units and submodules listed in `scripts/pnr`, `PNR_STREAMS` (3) at once, timed at both corners (outside CI, `PNR_UNITS` to select) |
 | `make gate` | the flop models of `dv/gate` against the PDK's in Icarus, the `dv/tb` smoke at the reduced sizes on the RTL and on the synthesized netlist, and the reset check from X in Icarus (outside CI) |
 | `make format`, `make format-check` | Verible formatting of every SystemVerilog file, in place or as a check (outside CI) |
+
+Every target writes below `BUILD_DIR` (default `build`) and runs at most
+`JOBS` jobs (default the number of CPUs). `TEST_TIMEOUT` (600 s) and
+`BUILD_TIMEOUT` (3,600 s) bound each test run and each build, and
+`make help` lists the targets and their variables.
 
 `make gate` and `make pnr` run at the reduced sizes that the define
 `DKT_SMALL` selects (four cores, two walkers and smaller arrays, listed in
