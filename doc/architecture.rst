@@ -24,29 +24,41 @@ Units
    * - Unit
      - Contents
    * - dkt_l1
-     - Eight slices, each with its core port, two current-context registers
-       selected by V, a fully associative array, eight miss slots with result
-       registers and no-fill bits, and the response merge.
+     - Eight slices (dkt_l1_slice), each with its core port, two
+       current-context registers selected by V, a 64-entry fully associative
+       array, eight miss slots with result registers and no-fill bits, and
+       the response merge.
    * - dkt_l2
-     - Four banks on single-port SRAM, the 1G array, the slice-to-bank
-       crossbar, per-bank arbitration of
-       probe, fill, lookup and scrub, and the lookup collector that joins the
-       probes of one lookup and emits its hit or miss.
+     - Four banks of 128 sets by 8 ways on single-port SRAM (dkt_l2_bank),
+       the 32-entry fully associative 1G array (dkt_l2_huge), the
+       slice-to-bank crossbar (dkt_l2_front), the probe queues of each bank
+       (dkt_l2_probe), per-bank arbitration of probe, fill, lookup and scrub,
+       and the lookup collector (dkt_l2_collect) that joins the probes of one
+       lookup and emits its hit or miss on one of four miss lanes.
    * - dkt_ctx
-     - VMID table and context table as CAMs in flops, epoch registers with used bits, floors and sweep snapshots, size-present and
-       split bits (dkt_ctx_sizes), pinning, allocation and eviction, and the fence match that
-       drives kills and probes.
+     - 64-entry VMID table and 128-entry context table as CAMs in flops,
+       8-bit epoch registers with used bits, floors and sweep snapshots
+       (dkt_ctx_epochs), size-present and split bits (dkt_ctx_sizes),
+       pinning (dkt_ctx_pin), allocation and eviction (dkt_ctx_resolve), the
+       fence match, and the copies of the kill and probes formed from it
+       (dkt_ctx_kill).
    * - dkt_wsched
-     - Pending-miss queue, duplicate-miss merge, oldest-first walker
-       allocation, slot masks and the result broadcast.
+     - 16-entry pending-miss queue, duplicate-miss merge
+       (dkt_wsched_merge), oldest-first walker allocation, slot masks and
+       the result broadcast.
    * - dkt_walk
-     - 16 walker contexts, the shared step pipeline, fill logs and commit,
-       and the AXI read master. dkt_pte supplies its PTE checks.
+     - 16 walker contexts, the shared step pipeline (dkt_walk_step), fill
+       logs and commit (dkt_walk_commit), one request issue each for the VS
+       walk cache, the G-TLB and the AXI read channel (dkt_walk_issue), and
+       the done register (dkt_walk_done).
    * - dkt_pte
-     - PTE checks, permission checks and fault classification, as functions
-       in dkt_pte_pkg, used by dkt_walk and dkt_l1.
+     - The PTE check stage of the step pipeline, instantiated in
+       dkt_walk_step. The PTE checks, permission checks and fault
+       classification are functions in dkt_pte_pkg, and the slices use the
+       permission checks too.
    * - dkt_vswc, dkt_gtlb
-     - VS walk cache, G-stage TLB on single-port SRAM and G walk cache. Both
+     - 64-entry VS walk cache, 512-entry 4-way G-stage TLB on single-port
+       SRAM, and the 32-entry G walk cache (dkt_gwc, inside dkt_gtlb). Both
        walk caches keep their entries in dkt_wc_array, which holds the valid
        bits, applies clears, places fills and picks the deepest matching
        level.
@@ -54,11 +66,16 @@ Units
      - Sweep sequencing over the L2 banks and the G-TLB, snapshot and floor
        update.
    * - dkt_sdn
-     - Fence grant, decode and sequencing, local completion, the restart
-       hold with the relookup count of every miss slot, and the shootdown
-       tree ports.
+     - Fence grant, decode and sequencing, parking of blocked fences, local
+       completion with the slice drains (dkt_sdn_drain), and the shootdown
+       tree (dkt_sdn_tree).
+   * - dkt_sdn_relookup
+     - The relookup count of every miss slot and the restart hold that
+       dkt_sdn reads. It sits in ``rtl/sdn`` and is instantiated by dkt_top
+       beside dkt_sdn, and it watches the L2 requests of every slice and the
+       walk results.
    * - dkt_top
-     - Instantiation and wiring only.
+     - Instantiation, wiring and the assertions on the block's ports.
 
 Common library
 --------------
@@ -68,7 +85,8 @@ its own types in a package beside it (``dkt_l2_pkg``, ``dkt_sdn_pkg`` and
 others). Assertion macros come from ``dkt_assert.svh``. Find-first,
 round-robin, oldest-first, any-match and all-done selections use the
 log-depth primitives of ``rtl/lib`` (dkt_prefix_or, dkt_find_first,
-dkt_rr_arb, dkt_age_matrix, dkt_any_match, dkt_all_done). The walk
+dkt_rr_arb, dkt_age_matrix, dkt_any_match, dkt_all_done), and queues use
+dkt_fifo. The walk
 scheduler allocates pending entries with a log-depth count of the free entries
 below each entry. A new miss takes the free entry that has as many free entries
 below it as there are valid lanes ahead of the miss in the rotating lane order.
@@ -430,10 +448,10 @@ RAMs and flops
      - Storage
    * - L2 bank (four)
      - 128 sets by 8 ways, one RAM per way of 122 bits
-     - dkt_ram_sp, ASAP7 macros
+     - dkt_ram_sp, two fakeram7_128x64 per way
    * - G-TLB
-     - 128 sets by 4 ways, one RAM per way
-     - dkt_ram_sp, ASAP7 macros
+     - 128 sets by 4 ways, one RAM per way of 104 bits
+     - dkt_ram_sp, two fakeram7_128x64 per way
    * - L1 slice (eight), 1G array, VS walk cache, G walk cache, context
        tables, valid bits of every RAM
      - 64, 32, 64, 32, 64 plus 128 entries
@@ -447,8 +465,8 @@ bit is set by a fill note carrying the current value and cleared when the
 epoch advances, and a fence on a register whose used bit is clear kills and
 poisons without advancing. An advance that would make the epoch equal to its
 floor blocks the fence. dkt_scrub copies every epoch into its snapshot when a
-sweep starts and loads every floor from it when the sweep ends, about 256
-cycles later when the arrays are idle.
+sweep starts and loads every floor from it when the sweep ends, 132 cycles
+later when the arrays are idle.
 
 Scrubber
 --------
@@ -494,6 +512,26 @@ A sweep starts in the cycle after the previous one ends, also when no epoch
 has moved since its snapshot, because dkt_scrub has no input that shows an
 advance. An idle array therefore gives 128 of every 133 RAM cycles to scrub
 reads, each of which reads every macro of the bank or of the G-TLB.
+
+Shootdown tree
+--------------
+
+dkt_sdn_tree joins the fence unit to the up link and the two down links.
+Each link has a receiver (dkt_sdn_link_rx), which buffers up to SDN_CREDITS
+(4) request-class flits, and a sender (dkt_sdn_link_tx), which counts the
+credits of each class. A broadcast fence granted from a core takes one of
+SDN_TAGS (16) tags and waits in a queue of the same depth. The requests of
+the instance and of its children are picked in rotation and sent up, and at
+the root each pick becomes the next apply. An apply of another instance's
+fence waits for the fence grant in a queue of APPLY_DEPTH (4). dkt_sdn_track
+follows up to TRACK_DEPTH (32) applies in order and acks the oldest once its
+local completion and the acks of every present child are in (a dkt_all_done
+reduction). dkt_sdn_hold sends the restart hold of the subtree toward the
+parent and that of the whole tree toward the children.
+
+In dkt_sdn, a blocked fence waits in a park queue of PARK_DEPTH (4) entries,
+and an applied fence waits for the probes it caused in one queue of
+WAIT_DEPTH (8) for the L2 and one for the G-TLB.
 
 Budgets
 -------
