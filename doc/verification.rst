@@ -1727,7 +1727,7 @@ epoch, so only this check reports them.
 Formal
 ------
 
-``make formal`` runs every task of the ten SymbiYosys files in
+``make formal`` runs every task of the eleven SymbiYosys files in
 ``dv/formal``, then builds the same wrappers in Verilator and runs their
 properties as concurrent assertions on random stimulus (tb_formal,
 tb_formal_units and tb_formal_sdn), 20,000 cycles on each of seeds 1 to 3.
@@ -1757,6 +1757,10 @@ most of it the three dkt_wsched sizes and the larger dkt_ctx_epochs size.
      - dkt_age_matrix
      - abc pdr, unbounded
      - other widths
+   * - dkt_bank_arb.sby
+     - dkt_bank_arb
+     - abc pdr, unbounded
+     - other values of ``AGE_LIMIT``
    * - dkt_reduce.sby
      - dkt_prefix_or, dkt_find_first, dkt_any_match, dkt_all_done
      - abc pdr, unbounded
@@ -1803,8 +1807,10 @@ Library proofs
 Each library proof wraps one module with a reference written beside it (a
 shift-register queue for the FIFO, an oldest-first list of slots for the age
 matrix, plain loops for the reductions) and asserts equality with it every
-cycle. tb_formal drives the same wrappers with reset about once in 1,000
-cycles.
+cycle. The bank arbiter proof bounds waits instead. Its inputs are free
+except for the two rules that the L2 bank and the G-TLB keep: an aged lookup
+is valid, and a valid lookup is pending. tb_formal drives the same wrappers
+with reset about once in 1,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1840,6 +1846,14 @@ cycles.
        FirstIndexExact, FirstFoundExact, AnyExact, DoneExact)
      - dkt_prefix_or, dkt_find_first, dkt_any_match, dkt_all_done
      - WIDTH 2, 3, 5, 8 and 13
+   * - The fill age counter stays at or below AGE_LIMIT+1 and the urgent
+       scrub age counter at or below AGE_LIMIT+3, both read by hierarchical
+       reference, and an aged lookup is granted after at most five aged
+       cycles without a grant (FillAgeBounded, ScrubAgeBounded,
+       AgedWaitBounded). Each limit one lower fails, so the bounds are
+       exact.
+     - dkt_bank_arb
+     - AGE_LIMIT 8
 
 Every library proof passes unbounded with abc pdr. The units use these
 modules at larger widths, where simulation covers them.

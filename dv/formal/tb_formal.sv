@@ -12,6 +12,8 @@ module tb_formal;
   logic [3:0] alloc;
   logic [3:0] age_req;
   logic [12:0] reduce_in;
+  logic [6:0] bank_in;
+  logic bank_probe;
 
   initial begin
     clk = 1'b0;
@@ -76,6 +78,22 @@ module tb_formal;
     .req_i  (age_req[2:0])
   );
 
+  // aged implies valid, and valid implies pending
+  dkt_bank_arb_formal #(
+    .AGE_LIMIT(8)
+  ) u_bank_arb (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .alive_i         (bank_in[0]),
+    .probe_valid_i   (bank_probe),
+    .fill_valid_i    (bank_in[1]),
+    .scrub_valid_i   (bank_in[2]),
+    .scrub_urgent_i  (bank_in[3]),
+    .lookup_valid_i  (bank_in[4]),
+    .lookup_aged_i   (bank_in[4] && bank_in[5]),
+    .lookup_pending_i(bank_in[4] || bank_in[6])
+  );
+
   for (genvar width = 2; width <= 13; width++) begin : g_reduce
     dkt_reduce_formal #(
       .WIDTH(width)
@@ -103,6 +121,8 @@ module tb_formal;
     alloc       = '0;
     age_req     = '0;
     reduce_in   = '0;
+    bank_in     = '0;
+    bank_probe  = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -117,6 +137,8 @@ module tb_formal;
       alloc       = 4'($urandom()) & 4'($urandom());
       age_req     = 4'($urandom());
       reduce_in   = (cycle % 2 == 0) ? 13'($urandom()) : 13'($urandom()) | 13'($urandom());
+      bank_in     = bank_in ^ (7'($urandom()) & 7'($urandom()) & 7'($urandom()));
+      bank_probe  = ($urandom_range(3) != 0);
     end
 
     $display("TEST PASSED");
