@@ -1706,6 +1706,15 @@ Unit testbenches
        walk cache, the lookup hold during a GPA probe, scrub and epoch wrap,
        and the L2 bank (replacement, scrub and the age guard against a probe
        stream).
+   * - dv/unit/l2
+     - The 1G array alone at the reduced sizes (``DKT_SMALL``, four entries
+       and four cores). huge_victim fills every entry, looks every page up
+       from one core each in every cycle of a stream of 4 to 8 cycles, and
+       fills a fifth page from the third cycle of the stream on. The fifth
+       page must then hit from every core, exactly three of the four old
+       pages must still hit, and every answer must carry the slot of its
+       lookup and, on a hit, the data filled for its page. Each seed runs
+       200 rounds.
    * - dv/unit/regs
      - Every value of the register header in ``include/``, compiled as C++
        into the testbench's DPI code, against the encodings, the flit and
@@ -2257,7 +2266,7 @@ document.
 
    * - Folder
      - Runs
-   * - dv/unit/ctx, sdn, wsched, wc, lib
+   * - dv/unit/ctx, sdn, wsched, wc, lib, l2
      - every line of the tests file
    * - dv/unit/walk
      - restart (a poison at each walk step) and gtlb_implicit (seed 24, a
@@ -2332,11 +2341,35 @@ total      1295 of 1295  100.0%   799 of 804  99.4%
 
 All four cover properties of the RTL (FourLaneMerge, QueueFullBackpressure,
 AttachOnBroadcast and AttachWhileMoving in dkt_wsched) are reached, and
-every cover point is hit. The five missed points are branches and are not
-excluded: the saturation arms of the age counters of the L2 bank and G-TLB
-arbiters (three points), the R-stall count of dkt_top (R ready was never low
-while a read was open) and the last fallback of the 1G array's victim
-choice.
+every cover point is hit. Five branch points of ``rtl/`` cannot be reached
+at the full sizes, and none is excluded. Four of them are reached by no
+stimulus at all, and ``make coverage`` reports them as missed. The fifth is
+reached by the reduced-size build of dv/unit/l2, whose data the target
+merges with the rest:
+
+* The hold arms of the fill and urgent scrub age counters of dkt_bank_arb,
+  which the L2 bank and the G-TLB both use (two points), hold a four-bit
+  counter at 15. dkt_bank_arb.sby proves that the fill counter stays at or
+  below AGE_LIMIT+1 (9) and the scrub counter at or below AGE_LIMIT+3 (11)
+  on free inputs that keep the two rules of the callers (see Library
+  proofs).
+* The hold arm of the lookup age counter of dkt_gtlb also waits for 15. The
+  counter runs only while a slot wants the RAM, and from 8 on it marks the
+  lookup aged in each of those cycles. The same proof grants an aged lookup
+  after at most five aged cycles, so the counter stops at 13.
+* The R-stall count in the port checks of dkt_top counts cycles in which a
+  read is open and ``axi_r_ready_o`` is low. R ready is low only in reset
+  and in the first cycle after it, and the mask of open reads is reset by the
+  same ``rst_ni`` and set only at the end of an AR handshake, so it is empty
+  in that cycle. The interface allows stalls of up to 4 cycles, but the
+  block makes none.
+* The last fallback of the 1G array's victim choice is taken when no entry
+  is invalid, none holds the key of the fill and every entry has been used
+  since the used bits last restarted. The used bits restart to the hits and
+  the fill of the cycle in which they would all be set, and one cycle marks
+  at most one entry per core and one for a fill, nine of the 32 entries. At
+  the reduced sizes four lookups mark all four entries, and dv/unit/l2
+  huge_victim fills while they are marked.
 
 gtlb_implicit reaches the four lines of the walker step for a G-TLB hit on
 the implicit read of a VS table whose G-stage leaf denies that read. It maps

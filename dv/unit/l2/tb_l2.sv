@@ -1,0 +1,296 @@
+module tb_l2;
+  import dkt_pkg::*;
+  import dkt_l2_pkg::*;
+
+  localparam int ROUNDS = 200;
+  localparam int WATCHDOG_CYCLES = 100000;
+  localparam int RESULT_WAIT = 20;
+  localparam int PAGES = L2_HUGE_ENTRIES + 1;
+  localparam int PAGE_INDEX_W = $clog2(PAGES);
+
+  typedef struct packed {
+    logic [PAGE_INDEX_W-1:0] page;
+    logic [SLOT_W-1:0] slot;
+  } asked_t;
+
+  logic clk;
+  logic rst_n;
+  string test_name;
+  int unsigned seed;
+  int errors;
+  int cycles;
+
+  logic [NUM_CORES-1:0] accept;
+  l2_accept_t [NUM_CORES-1:0] accept_info;
+  logic [NUM_CORES-1:0] result_valid;
+  huge_result_t [NUM_CORES-1:0] result;
+  logic fill_valid;
+  l2_fill_op_t fill;
+  ctx_select_t kill;
+  va_probe_t va_probe;
+
+  // pages of the current round and what each core asked for
+  logic [HUGE_PAGE_W-1:0] page_of[PAGES];
+  tlb_data_t data_of[PAGES];
+  logic [VMID_IDX_W-1:0] vmid_idx;
+  logic [CTX_IDX_W-1:0] ctx_idx;
+  asked_t asked[NUM_CORES][$];
+  huge_result_t answers[NUM_CORES][$];
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $error("watchdog expired after %0d cycles", cycles);
+      $finish;
+    end
+  end
+
+  dkt_l2_huge u_dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .accept_i      (accept),
+    .accept_info_i (accept_info),
+    .result_valid_o(result_valid),
+    .result_o      (result),
+    .fill_valid_i  (fill_valid),
+    .fill_i        (fill),
+    .vs_epoch_i    ('0),
+    .ctx_epoch_i   ('0),
+    .kill_i        (kill),
+    .va_probe_i    (va_probe)
+  );
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 10) begin
+      $error("%s", message);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (rst_n && result_valid[core]) begin
+        answers[core].push_back(result[core]);
+      end
+    end
+  end
+
+  function automatic tlb_data_t random_data();
+    tlb_data_t data;
+    data = tlb_data_t'({$urandom, $urandom, $urandom});
+    data.size = SIZE_1G;
+    data.vs_size = SIZE_1G;
+    data.global_map = 1'b0;
+    return data;
+  endfunction
+
+  // distinct 1G pages, one context for the round
+  task automatic new_pages();
+    vmid_idx = VMID_IDX_W'($urandom);
+    ctx_idx  = CTX_IDX_W'($urandom);
+    for (int index = 0; index < PAGES; index++) begin
+      logic fresh;
+      do begin
+        page_of[index] = HUGE_PAGE_W'($urandom);
+        fresh = 1'b1;
+        for (int other = 0; other < index; other++) begin
+          fresh &= page_of[other] != page_of[index];
+        end
+      end while (!fresh);
+      data_of[index] = random_data();
+    end
+  endtask
+
+  task automatic kill_all();
+    kill.valid = 1'b1;
+    kill.vmid_mask = '1;
+    kill.ctx_mask = '1;
+    @(negedge clk);
+    kill = '0;
+  endtask
+
+  // present a fill and, where a core's page index is not negative, its lookup in one cycle
+  task automatic cycle(int fill_page, int look[NUM_CORES]);
+    fill_valid = fill_page >= 0;
+    fill = '0;
+    if (fill_page >= 0) begin
+      fill.fill.vpn = {page_of[fill_page], SHIFT_1G'(0)};
+      fill.fill.vmid_idx = vmid_idx;
+      fill.fill.ctx_idx = ctx_idx;
+      fill.fill.data = data_of[fill_page];
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      accept[core] = look[core] >= 0;
+      accept_info[core] = '0;
+      if (look[core] >= 0) begin
+        asked_t lookup;
+        lookup.page = PAGE_INDEX_W'(look[core]);
+        lookup.slot = SLOT_W'($urandom);
+        accept_info[core].slot = lookup.slot;
+        accept_info[core].vpn = {page_of[look[core]], SHIFT_1G'($urandom)};
+        accept_info[core].vmid_idx = vmid_idx;
+        accept_info[core].ctx_idx = ctx_idx;
+        asked[core].push_back(lookup);
+      end
+    end
+    @(negedge clk);
+    fill_valid = 1'b0;
+    accept = '0;
+  endtask
+
+  // wait for every answer and count the hits of each page, failing on wrong data
+  task automatic collect(output int hits[PAGES]);
+    int waited;
+    hits   = '{default: 0};
+    waited = 0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      while (answers[core].size() < asked[core].size() && waited < RESULT_WAIT) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (answers[core].size() != asked[core].size()) begin
+        fail($sformatf(
+             "core %0d: %0d answers for %0d lookups", core, answers[core].size(), asked[core].size()
+             ));
+      end
+      while (asked[core].size() != 0 && answers[core].size() != 0) begin
+        asked_t lookup;
+        huge_result_t answer;
+        logic [PAGE_INDEX_W-1:0] page;
+        lookup = asked[core].pop_front();
+        answer = answers[core].pop_front();
+        page   = lookup.page;
+        if (answer.slot != lookup.slot) begin
+          fail($sformatf(
+               "core %0d: answer for slot %0d, asked by slot %0d", core, answer.slot, lookup.slot));
+        end
+        if (answer.hit) begin
+          hits[page]++;
+          if (answer.payload.data != data_of[page]) begin
+            fail($sformatf(
+                 "core %0d: page %h hit with data %h, filled %h",
+                 core,
+                 page_of[page],
+                 answer.payload.data,
+                 data_of[page]
+                 ));
+          end
+        end
+      end
+      asked[core].delete();
+      answers[core].delete();
+    end
+  endtask
+
+  // Fill every entry, then look every page up from some core in each cycle of a stream, so that
+  // no entry is less recently used than another, and fill one more page inside that stream. The
+  // new page must hit afterwards, and exactly one of the old pages must be gone.
+  task automatic run_huge_victim();
+    int none[NUM_CORES];
+    int every[NUM_CORES];
+    int hits[PAGES];
+    int stream;
+    int fill_at;
+    none = '{default: -1};
+    for (int round = 0; round < ROUNDS; round++) begin
+      kill_all();
+      new_pages();
+      for (int index = 0; index < L2_HUGE_ENTRIES; index++) begin
+        cycle(index, none);
+      end
+
+      // every old page from one core each, in a shuffled order
+      for (int core = 0; core < NUM_CORES; core++) begin
+        every[core] = core % L2_HUGE_ENTRIES;
+      end
+      every.shuffle();
+      cycle(-1, every);
+      collect(hits);
+      for (int index = 0; index < L2_HUGE_ENTRIES; index++) begin
+        if (hits[index] == 0) begin
+          fail($sformatf("round %0d: page %h missed before the extra fill", round, page_of[index]));
+        end
+      end
+
+      stream  = $urandom_range(4, 8);
+      fill_at = $urandom_range(2, stream - 1);
+      for (int step = 0; step < stream; step++) begin
+        every.shuffle();
+        cycle(step == fill_at ? L2_HUGE_ENTRIES : -1, every);
+      end
+      collect(hits);
+
+      for (int core = 0; core < NUM_CORES; core++) begin
+        every[core] = core % L2_HUGE_ENTRIES;
+      end
+      cycle(-1, every);
+      cycle(-1, '{default: L2_HUGE_ENTRIES});
+      collect(hits);
+      if (hits[L2_HUGE_ENTRIES] != NUM_CORES) begin
+        fail($sformatf(
+             "round %0d: the extra page %h hit %0d of %0d lookups",
+             round,
+             page_of[L2_HUGE_ENTRIES],
+             hits[L2_HUGE_ENTRIES],
+             NUM_CORES
+             ));
+      end
+      begin
+        int kept;
+        kept = 0;
+        for (int index = 0; index < L2_HUGE_ENTRIES; index++) begin
+          kept += hits[index] != 0;
+        end
+        if (kept != L2_HUGE_ENTRIES - 1) begin
+          fail($sformatf(
+               "round %0d: %0d of %0d old pages kept after the extra fill",
+               round,
+               kept,
+               L2_HUGE_ENTRIES
+               ));
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    cycles = 0;
+    errors = 0;
+    accept = '0;
+    accept_info = '0;
+    fill_valid = 1'b0;
+    fill = '0;
+    kill = '0;
+    va_probe = '0;
+
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "huge_victim";
+    end
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("running %s with seed %0d", test_name, seed);
+
+    repeat (8) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    case (test_name)
+      "huge_victim": run_huge_victim();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -74,7 +74,7 @@ What is not yet done or not yet measured is listed under known issues below.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, with `.f` file lists (`rtl/dkt_top.f` is the whole block) |
-| `dv/unit/` | unit testbenches (library, context tables, walk scheduler, walker, walk caches and L2 bank, fence unit and tree links, register header) |
+| `dv/unit/` | unit testbenches (library, context tables, walk scheduler, walker, walk caches and L2 bank, 1G array at the reduced sizes, fence unit and tree links, register header) |
 | `dv/tb/` | single-instance top-level testbench |
 | `dv/tree/` | four-instance top-level testbench (a shootdown tree two hops deep) |
 | `dv/gate/` | file list, flop models and the Icarus benches (flop comparison, reset check) for the netlist at the reduced sizes |
