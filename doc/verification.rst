@@ -2225,6 +2225,109 @@ a shared machine, the mutated builds of M32 to M37 took 27 s, 47 s, 52 s,
 28 s, 33 s and 51 s, and every test run took under a second except
 evict_fence_stream (7 s).
 
+Probe of later tests
+~~~~~~~~~~~~~~~~~~~~
+
+A second sample of ten faults was drawn on commit 341c991 to probe the tests
+added after the table. These are deliberate test bugs, each applied to its
+own copy of the repository. They are not rows of ``dv/mutants/table.tsv`` and
+``make mutants`` does not run them.
+
+They were drawn with ``scripts/draw_mutants --add 10``, half in control
+logic. The script draws uniformly over the candidate lines of ``rtl/`` and
+cannot weight recently changed units. It calls shuf without a seed, so shuf
+was run with ``--random-source`` reading ``openssl enc -aes-256-ctr -pass
+pass:41 -nosalt -pbkdf2 </dev/zero``, and a second draw with that source
+gave the same ten lines. The script numbered them M38 to M47. They are
+called P1 to P10 here because those ids may be taken by later rows of the
+table.
+
+Each fault was run against every line of its unit testbench's tests file,
+and P4 against dv/tb smoke, l1_hit_rate and l2_hit_latency, with
+``scripts/run_tests --mutant`` and JOBS=2. The same lines passed on the
+unmutated RTL, built the same way. Where an RTL assertion stops the run,
+the failing test was also run with ``+verilator+error+limit+100000`` to
+find the first error of the testbench's own checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 20 30 16 28
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - P1
+     - dkt_sdn_tree, 268
+     - A child's request never enters the order at the root.
+     - sdn, 13 of 16 lines fail
+     - Killed. hold_long seed 13 accepts a fence while a hold is open at
+       cycle 513, and the broadcast tests end with fences outstanding.
+   * - P2
+     - dkt_sdn_tree, 407
+     - A done is sent down only while a hold is also waiting.
+     - sdn, 13 of 16 lines fail
+     - Killed. bcast_latency seed 11 sees a done before the ack on that
+       link at cycle 25. DoneInOrder fails in the tests that stop first.
+   * - P3
+     - dkt_ctx_epochs, 158
+     - Every epoch advance counts as an advance onto a live epoch.
+     - ctx, 16 of 21 lines fail
+     - Killed by NoAdvanceOntoLive. The line feeds only that assertion, so
+       the design is unchanged and the testbench's own checks pass.
+   * - P4
+     - dkt_l2_collect, 87
+     - A lookup's pending sizes keep only those that arrive, so every L2
+       lookup ends as a miss before its banks answer.
+     - dv/tb, all 3 lines fail
+     - Killed by ArrivalExpected. l2_hit_latency seed 1 also fails its own
+       check with a 4K L2 hit answered after 34 cycles. smoke and
+       l1_hit_rate pass their own checks, since a walk returns the same
+       translation.
+   * - P5
+     - dkt_wsched, 426
+     - The walker-free check of a start is inverted.
+     - wsched, 10 of 10 lines fail
+     - Killed by StartOnFreeWalker. The line feeds only that assertion, so
+       the design is unchanged and the testbench's own checks pass.
+   * - P6
+     - dkt_wsched, 216
+     - A walker key is loaded in every cycle except the start.
+     - wsched, 10 of 10 lines fail
+     - Killed. OwnerKeyMatches in merge_random seed 1, and the testbench
+       finds 2 pending references against 1 in its model at cycle 17.
+   * - P7
+     - dkt_ctx_resolve, 366
+     - A resolve that finds a free context entry writes it but does not
+       complete.
+     - ctx, 12 of 21 lines fail
+     - Killed. CtxKeyUnique in evict_pinned seed 4, and random seed 11
+       reads context sizes 000 against 100 in the model at cycle 396.
+   * - P8
+     - dkt_vswc, 62
+     - The alive flop stays low after reset, so the VS walk cache is never
+       ready.
+     - wc, 12 of 25 lines fail
+     - Killed. vswc_levels seed 1 finds a lookup not answered at cycle 24.
+   * - P9
+     - dkt_sdn_drain, 107
+     - The drain table's write pointer does not advance on an allocation.
+     - sdn, 15 of 16 lines fail
+     - Killed. DrainDoneOutstanding, and local_random seed 2 sees a local
+       fence done before its drains and probes at cycle 126.
+   * - P10
+     - dkt_vswc, 168
+     - A fill is dropped when its page matches the probe address, whatever
+       the probe's valid bit and context.
+     - wc, 11 of 25 lines fail
+     - Killed. vswc_fence seed 2 gets a miss where the model allows a
+       level-0 hit at cycle 63.
+
+Every row was killed, so no test was added. P3 and P5 mutate logic that
+exists only for an assertion, and they show that the assertion fires rather
+than that a design fault is seen.
+
 Coverage
 --------
 
