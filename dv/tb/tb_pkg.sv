@@ -180,6 +180,7 @@ package tb_pkg;
   `include "tb_evict_stream_tests.svh"
   `include "tb_fence_stall_tests.svh"
   `include "tb_fence_held_tests.svh"
+  `include "tb_walk_fill_tests.svh"
   `include "tb_rules_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
@@ -370,6 +371,10 @@ package tb_pkg;
       end
       "fence_held": begin
         tb_fence_held_test test = new(env);
+        return test;
+      end
+      "walk_fill_kept": begin
+        tb_walk_fill_kept_test test = new(env);
         return test;
       end
       default: return create_rules_test(name, env);
