@@ -198,6 +198,17 @@ Tests
        single-stage Sv48 4K and Sv39 2M. For every nested case but the 512G
        leaf, a warm walk to another leaf of the same leaf table on the same
        guest page must make exactly one read.
+   * - walk_fill_kept
+     - A 4K page is walked under Sv39 over Sv39x4 and Sv48 over Sv48x4,
+       either beside a walk of its neighbour in the same leaf table (asked
+       for by two other cores in the same cycle) or alone after the
+       neighbour's walk has warmed the walk caches. Another core then looks
+       the page up 0 to 40 cycles after the walk's response (in steps of 4
+       beside the neighbour and 2 alone) or 200 cycles after it. A lookup
+       that walks again is counted on a MEASURE line by delay, because the
+       interface leaves the number of reads of a request free. A lookup 200
+       cycles after the response that reads no memory must be answered
+       within 8 cycles of its handshake.
    * - l1_replace_virt
      - Four slices are filled with 64 host pages each, one walk at a time.
        The same addresses, mapped in a guest context to other pages and held
