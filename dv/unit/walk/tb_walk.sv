@@ -613,6 +613,23 @@ module tb_walk;
     if (!vs_active) t.vs_size = t.size;
   endfunction
 
+  // guest-page fault on the implicit read of a vs table
+  function automatic void implicit_fault(ref ref_t t, input logic [PPN_W-1:0] table_gppn,
+                                         logic [PPN_W-1:0] vpn, int level);
+    /*verilator no_inline_task*/
+    t.point = FAULT_AT_VS;
+    t.fault_class = FAULT_GUEST_PAGE;
+    t.implicit = 1;
+    t.gpa = {table_gppn, vs_slot(vpn, level), 3'b000};
+  endfunction
+
+  function automatic void final_g_fault(ref ref_t t, input logic [PPN_W-1:0] final_gppn);
+    /*verilator no_inline_task*/
+    t.point = FAULT_AT_FINAL_G;
+    t.fault_class = FAULT_GUEST_PAGE;
+    t.gpa = {final_gppn, 12'h0};
+  endfunction
+
   // full reference translation from the roots, walk caches not involved
   function automatic ref_t translate(int ctx, logic [VPN_W-1:0] vpn);
     ref_t t;
@@ -649,18 +666,12 @@ module tb_walk;
         logic [63:0] pte;
         if (g_active) begin
           if (gpa_beyond(table_gppn, g_levels)) begin
-            t.point = FAULT_AT_VS;
-            t.fault_class = FAULT_GUEST_PAGE;
-            t.implicit = 1;
-            t.gpa = {table_gppn, vs_slot(PPN_W'(vpn), level), 3'b000};
+            implicit_fault(t, table_gppn, PPN_W'(vpn), level);
             return t;
           end
           g = g_reference(vmid, table_gppn);
           if (g.fault || !g.perm.r) begin
-            t.point = FAULT_AT_VS;
-            t.fault_class = FAULT_GUEST_PAGE;
-            t.implicit = 1;
-            t.gpa = {table_gppn, vs_slot(PPN_W'(vpn), level), 3'b000};
+            implicit_fault(t, table_gppn, PPN_W'(vpn), level);
             return t;
           end
           host = g.host;
@@ -694,16 +705,12 @@ module tb_walk;
     t.final_gppn = final_gppn;
     if (g_active) begin
       if (gpa_beyond(final_gppn, g_levels)) begin
-        t.point = FAULT_AT_FINAL_G;
-        t.fault_class = FAULT_GUEST_PAGE;
-        t.gpa = {final_gppn, 12'h0};
+        final_g_fault(t, final_gppn);
         return t;
       end
       g = g_reference(vmid, final_gppn);
       if (g.fault) begin
-        t.point = FAULT_AT_FINAL_G;
-        t.fault_class = FAULT_GUEST_PAGE;
-        t.gpa = {final_gppn, 12'h0};
+        final_g_fault(t, final_gppn);
         return t;
       end
       t.host   = g.host;
@@ -1940,6 +1947,16 @@ module tb_walk;
     end
   endtask
 
+  // request, answer and poison check of one pte read
+  task automatic read_pte(int w, int generation, logic [WORD_BITS-1:0] word, output answer_t a,
+                          output bit restart, output bit gone);
+    expect_request(w, generation, OBS_READ, 56'(word), restart, gone);
+    if (restart || gone) return;
+    next_answer(w, generation, OBS_READ, a, gone);
+    if (gone) return;
+    beat_restart(w, generation, restart, gone);
+  endtask
+
   task automatic g_step(int w, int generation, logic [PPN_W-1:0] gppn, bit final_g, int vs_level,
                         ref ref_t t, output logic [PPN_W-1:0] host, output int size,
                         output g_perm_t perm, output logic [1:0] pbmt, output bit stop,
@@ -1964,10 +1981,7 @@ module tb_walk;
       pbmt = a.pbmt;
       if (!final_g && !perm.r) begin
         gtlb_implicit_faults++;
-        t.point = FAULT_AT_VS;
-        t.fault_class = FAULT_GUEST_PAGE;
-        t.implicit = 1;
-        t.gpa = {gppn, vs_slot(PPN_W'(walks[w].vpn), vs_level), 3'b000};
+        implicit_fault(t, gppn, PPN_W'(walks[w].vpn), vs_level);
         stop = 1;
       end
       return;
@@ -1978,12 +1992,8 @@ module tb_walk;
     descended = 0;
     forever begin
       logic [63:0] pte;
-      expect_request(w, generation, OBS_READ, 56'(word_of(
-                     table_ppn, table_index(gppn, level, level == root))), restart, gone);
-      if (restart || gone) return;
-      next_answer(w, generation, OBS_READ, a, gone);
-      if (gone) return;
-      beat_restart(w, generation, restart, gone);
+      read_pte(w, generation, word_of(table_ppn, table_index(gppn, level, level == root)), a,
+               restart, gone);
       if (restart || gone) return;
       pte = a.data;
       if (a.error || pte_bad(pte, level, 1)) begin
@@ -2022,13 +2032,33 @@ module tb_walk;
         expected_fills[w].push_back(gwc_text(GPPN_W'(gppn) & span_mask(level), level, table_ppn));
       end
       if (!final_g && !perm.r) begin
-        t.point = FAULT_AT_VS;
-        t.fault_class = FAULT_GUEST_PAGE;
-        t.implicit = 1;
-        t.gpa = {gppn, vs_slot(PPN_W'(walks[w].vpn), vs_level), 3'b000};
+        implicit_fault(t, gppn, PPN_W'(walks[w].vpn), vs_level);
         stop = 1;
       end
       return;
+    end
+  endtask
+
+  // host page of a vs table, through the g stage when there is one
+  task automatic vs_table_host(int w, int generation, logic [PPN_W-1:0] table_gppn, int level,
+                               ref ref_t t, output logic [PPN_W-1:0] host, output bit stop,
+                               output bit restart, output bit gone);
+    int g_levels;
+    g_perm_t unused_perm;
+    logic [1:0] unused_pbmt;
+    int unused_size;
+    g_levels = vm_g_levels[ctx_vmid[walks[w].ctx]];
+    stop = 0;
+    restart = 0;
+    gone = 0;
+    if (g_levels == 0) begin
+      host = table_gppn;
+    end else if (gpa_beyond(table_gppn, g_levels)) begin
+      implicit_fault(t, table_gppn, PPN_W'(walks[w].vpn), level);
+      stop = 1;
+    end else begin
+      g_step(w, generation, table_gppn, 0, level, t, host, unused_size, unused_perm, unused_pbmt,
+             stop, restart, gone);
     end
   endtask
 
@@ -2084,23 +2114,10 @@ module tb_walk;
         level = a.level;
         table_host = a.ppn;
       end else begin
-        logic [PPN_W-1:0] root_gppn;
-        root_gppn = ctx_keys[ctx].vs_atp.ppn;
-        if (!g_active) begin
-          table_host = root_gppn;
-        end else if (gpa_beyond(root_gppn, g_levels)) begin
-          t.point = FAULT_AT_VS;
-          t.fault_class = FAULT_GUEST_PAGE;
-          t.implicit = 1;
-          t.gpa = {root_gppn, vs_slot(PPN_W'(vpn), level), 3'b000};
-          return;
-        end else begin
-          g_perm_t unused_perm;
-          logic [1:0] unused_pbmt;
-          int unused_size;
-          g_step(w, generation, root_gppn, 0, level, t, table_host, unused_size, unused_perm,
-                 unused_pbmt, stop, restart, gone);
-          if (restart || gone || stop) return;
+        vs_table_host(w, generation, ctx_keys[ctx].vs_atp.ppn, level, t, table_host, stop, restart,
+                      gone);
+        if (restart || gone || stop) return;
+        if (g_active) begin
           expected_fills[w].push_back(vswc_text(level, VPN_W'(vpn) & span_mask(level), table_host));
         end
       end
@@ -2108,12 +2125,7 @@ module tb_walk;
 
       forever begin
         logic [63:0] pte;
-        expect_request(w, generation, OBS_READ, 56'(word_of(table_host, table_index(vpn, level, 0)
-                       )), restart, gone);
-        if (restart || gone) return;
-        next_answer(w, generation, OBS_READ, a, gone);
-        if (gone) return;
-        beat_restart(w, generation, restart, gone);
+        read_pte(w, generation, word_of(table_host, table_index(vpn, level, 0)), a, restart, gone);
         if (restart || gone) return;
         pte = a.data;
         if (a.error || pte_bad(pte, level, 0)) begin
@@ -2124,26 +2136,10 @@ module tb_walk;
         end
         t.global_map |= pte[5];
         if (!pte_is_leaf(pte)) begin
-          logic [PPN_W-1:0] next_gppn;
           level--;
           region_now[w] = walk_region(w, 0, 0, level);
-          next_gppn = pte_ppn(pte);
-          if (!g_active) begin
-            table_host = next_gppn;
-          end else if (gpa_beyond(next_gppn, g_levels)) begin
-            t.point = FAULT_AT_VS;
-            t.fault_class = FAULT_GUEST_PAGE;
-            t.implicit = 1;
-            t.gpa = {next_gppn, vs_slot(PPN_W'(vpn), level), 3'b000};
-            return;
-          end else begin
-            g_perm_t unused_perm;
-            logic [1:0] unused_pbmt;
-            int unused_size;
-            g_step(w, generation, next_gppn, 0, level, t, table_host, unused_size, unused_perm,
-                   unused_pbmt, stop, restart, gone);
-            if (restart || gone || stop) return;
-          end
+          vs_table_host(w, generation, pte_ppn(pte), level, t, table_host, stop, restart, gone);
+          if (restart || gone || stop) return;
           expected_fills[w].push_back(vswc_text(level, VPN_W'(vpn) & span_mask(level), table_host));
           continue;
         end
@@ -2161,9 +2157,7 @@ module tb_walk;
     t.final_gppn = final_gppn;
     if (g_active) begin
       if (gpa_beyond(final_gppn, g_levels)) begin
-        t.point = FAULT_AT_FINAL_G;
-        t.fault_class = FAULT_GUEST_PAGE;
-        t.gpa = {final_gppn, 12'h0};
+        final_g_fault(t, final_gppn);
         return;
       end
       g_step(w, generation, final_gppn, 1, 0, t, host, g_size, t.g_perm, g_pbmt, stop, restart,
@@ -2549,6 +2543,8 @@ module tb_walk;
   // contexts used by the tests
   //--------------------------------------------------------------------------
 
+  typedef int context_list_t[$];
+
   int ctx_sv48_sv48x4;
   int ctx_sv39_sv39x4;
   int ctx_sv39_sv48x4;
@@ -2605,6 +2601,23 @@ module tb_walk;
     ctx_setup(ctx_sv39_bare, vm_flat, 1, 3);
   endtask
 
+  function automatic context_list_t every_context();
+    context_list_t walked;
+    walked = '{
+        ctx_sv48_sv48x4,
+        ctx_sv39_sv39x4,
+        ctx_sv39_sv48x4,
+        ctx_sv48_sv39x4,
+        ctx_bare_sv48x4,
+        ctx_bare_sv39x4,
+        ctx_host_sv48,
+        ctx_host_sv39,
+        ctx_sv48_bare,
+        ctx_sv39_bare
+    };
+    return walked;
+  endfunction
+
   function automatic int max_vs_size(int ctx);
     return ctx_vs_levels[ctx] == 4 ? SZ_512G : SZ_1G;
   endfunction
@@ -2639,18 +2652,7 @@ module tb_walk;
 
   task automatic test_count();
     int walked_contexts[$];
-    walked_contexts = '{
-        ctx_sv48_sv48x4,
-        ctx_sv39_sv39x4,
-        ctx_sv39_sv48x4,
-        ctx_sv48_sv39x4,
-        ctx_bare_sv48x4,
-        ctx_bare_sv39x4,
-        ctx_host_sv48,
-        ctx_host_sv39,
-        ctx_sv48_bare,
-        ctx_sv39_bare
-    };
+    walked_contexts = every_context();
     foreach (walked_contexts[i]) begin
       int ctx;
       logic [VPN_W-1:0] vpn;
@@ -2730,18 +2732,7 @@ module tb_walk;
   // every leaf size at both stages, cache hits and misses, some walks in parallel
   task automatic test_sizes(int rounds);
     int walked_contexts[$];
-    walked_contexts = '{
-        ctx_sv48_sv48x4,
-        ctx_sv39_sv39x4,
-        ctx_sv39_sv48x4,
-        ctx_sv48_sv39x4,
-        ctx_bare_sv48x4,
-        ctx_bare_sv39x4,
-        ctx_host_sv48,
-        ctx_host_sv39,
-        ctx_sv48_bare,
-        ctx_sv39_bare
-    };
+    walked_contexts = every_context();
     for (int round = 0; round < rounds; round++) begin
       foreach (walked_contexts[i]) begin
         int ctx;
