@@ -387,32 +387,28 @@ module tb_ctx;
   endtask
 
   // reference agent
-  function automatic logic pinned_vmid(int v);
+  function automatic logic pinned_index(int index, logic by_ctx);
+    ctx_bind_t held[$];
     for (int r = 0; r < NUM_REF; r++) begin
-      if (refs[r].valid && int'(refs[r].vmid_idx) == v) return 1'b1;
-      if (refs_prev[r].valid && int'(refs_prev[r].vmid_idx) == v) return 1'b1;
+      if (refs[r].valid) held.push_back('{refs[r].vmid_idx, refs[r].ctx_idx});
+      if (refs_prev[r].valid) held.push_back('{refs_prev[r].vmid_idx, refs_prev[r].ctx_idx});
     end
     for (int s = 0; s < NUM_CORES; s++) begin
-      if (cur_pending[s] && int'(cur_pending_bind[s].vmid_idx) == v) return 1'b1;
+      if (cur_pending[s]) held.push_back(cur_pending_bind[s]);
     end
-    foreach (bind_recent[i]) begin
-      if (int'(bind_recent[i].vmid_idx) == v) return 1'b1;
+    foreach (bind_recent[i]) held.push_back(bind_recent[i]);
+    foreach (held[i]) begin
+      if ((by_ctx ? int'(held[i].ctx_idx) : int'(held[i].vmid_idx)) == index) return 1'b1;
     end
     return 1'b0;
   endfunction
 
+  function automatic logic pinned_vmid(int v);
+    return pinned_index(v, 1'b0);
+  endfunction
+
   function automatic logic pinned_ctx(int c);
-    for (int r = 0; r < NUM_REF; r++) begin
-      if (refs[r].valid && int'(refs[r].ctx_idx) == c) return 1'b1;
-      if (refs_prev[r].valid && int'(refs_prev[r].ctx_idx) == c) return 1'b1;
-    end
-    for (int s = 0; s < NUM_CORES; s++) begin
-      if (cur_pending[s] && int'(cur_pending_bind[s].ctx_idx) == c) return 1'b1;
-    end
-    foreach (bind_recent[i]) begin
-      if (int'(bind_recent[i].ctx_idx) == c) return 1'b1;
-    end
-    return 1'b0;
+    return pinned_index(c, 1'b1);
   endfunction
 
   // A new reference copies one that stays valid in the same cycle, and the
