@@ -22,22 +22,15 @@ module tb_wc;
   localparam longint SCRUB_AGE = 8;
 
   // model records, written from the unit description
+  // The g walk cache keys on vmid alone, and its records carry ctx zero.
   typedef struct packed {
     bit [VMID_IDX_W-1:0] vmid;
     bit [CTX_IDX_W-1:0] ctx;
     bit [1:0] level;
-    bit [VPN_W-1:0] tag;
-    bit [PPN_W-1:0] ppn;
-    bit maybe;
-  } vs_rec_t;
-
-  typedef struct packed {
-    bit [VMID_IDX_W-1:0] vmid;
-    bit [1:0] level;
     bit [GPPN_W-1:0] tag;
     bit [PPN_W-1:0] ppn;
     bit maybe;
-  } gw_rec_t;
+  } wc_rec_t;
 
   typedef struct {
     bit [VMID_IDX_W-1:0] vmid;
@@ -229,15 +222,15 @@ module tb_wc;
   end
 
   // model state
-  vs_rec_t vs_m[$];
-  gw_rec_t gw_m[$];
+  wc_rec_t vs_m[$];
+  wc_rec_t gw_m[$];
   g_rec_t g_m[$];
   g_pend_t g_pend[NUM_WALKERS];
   probe_rec_t probes[$];
   bit vs_exp_valid;
   wc_legal_t vs_exp;
   bit [WALKER_W-1:0] vs_exp_walker;
-  gw_rec_t gw_view[$];
+  wc_rec_t gw_view[$];
   int vs_occupied;
   int gw_occupied;
   bit g_fill_doomed;
@@ -315,97 +308,77 @@ module tb_wc;
     return 1'b0;
   endfunction
 
-  // vs walk cache model
-  function automatic bit vs_cleared(vs_rec_t r, ctx_kill_t k, va_probe_t p);
-    return k.valid && (k.vmid_mask[r.vmid] || k.ctx_mask[r.ctx])
-        || p.valid && (p.vmid_mask[r.vmid] || p.ctx_mask[r.ctx])
-        && ((r.tag ^ p.vpn) & level_cover(int'(r.level))) == '0;
+  function automatic bit covers(wc_rec_t r, bit [GPPN_W-1:0] page);
+    return ((r.tag ^ page) & level_cover(int'(r.level))) == '0;
   endfunction
 
-  function automatic wc_legal_t vs_legal(vswc_req_t req, ctx_kill_t k, va_probe_t p);
+  function automatic wc_legal_t legal_of(ref wc_rec_t records[$], input bit [VMID_IDX_W-1:0] vmid,
+                                         bit [CTX_IDX_W-1:0] ctx, bit [GPPN_W-1:0] page);
     wc_legal_t legal;
     int required;
     legal.count = 0;
     required = 4;
-    foreach (vs_m[i]) begin
-      if (vs_m[i].vmid == req.vmid_idx && vs_m[i].ctx == req.ctx_idx
-          && ((vs_m[i].tag ^ req.vpn) & level_cover(
-              int'(vs_m[i].level)
-          )) == '0 && !vs_cleared(
-              vs_m[i], k, p
-          )) begin
-        legal_add(legal, int'(vs_m[i].level), vs_m[i].ppn, vs_m[i].maybe, required);
+    foreach (records[i]) begin
+      if (records[i].vmid == vmid && records[i].ctx == ctx && covers(records[i], page)) begin
+        legal_add(legal, int'(records[i].level), records[i].ppn, records[i].maybe, required);
       end
     end
     legal_trim(legal, required);
     return legal;
   endfunction
 
-  function automatic void vs_insert(vswc_fill_t f, int occupied);
+  // A fill into a full array may have displaced any entry, so every entry becomes a maybe.
+  function automatic void wc_insert(ref wc_rec_t records[$], input wc_rec_t fill, int occupied,
+                                    int capacity);
     int found;
-    bit [VPN_W-1:0] tag;
-    tag   = f.vpn & level_cover(int'(f.level));
     found = -1;
-    foreach (vs_m[i]) begin
-      if (vs_m[i].vmid == f.vmid_idx && vs_m[i].ctx == f.ctx_idx && vs_m[i].level == f.level
-          && vs_m[i].tag == tag) begin
+    foreach (records[i]) begin
+      if (records[i].vmid == fill.vmid && records[i].ctx == fill.ctx
+          && records[i].level == fill.level && records[i].tag == fill.tag) begin
         found = i;
       end
     end
-    if (found < 0 || vs_m[found].maybe) begin
-      if (occupied - (found < 0 ? 0 : 1) >= VS_CAPACITY) begin
-        foreach (vs_m[i]) vs_m[i].maybe = 1'b1;
+    if (found < 0 || records[found].maybe) begin
+      if (occupied - (found < 0 ? 0 : 1) >= capacity) begin
+        foreach (records[i]) records[i].maybe = 1'b1;
       end
     end
     if (found >= 0) begin
-      vs_m[found].ppn   = f.table_ppn;
-      vs_m[found].maybe = 1'b0;
+      records[found].ppn   = fill.ppn;
+      records[found].maybe = 1'b0;
     end else begin
-      vs_m.push_back('{f.vmid_idx, f.ctx_idx, f.level, tag, f.table_ppn, 1'b0});
+      records.push_back(fill);
     end
+  endfunction
+
+  // vs walk cache model
+  function automatic wc_rec_t vs_record(vswc_fill_t f);
+    return '{f.vmid_idx, f.ctx_idx, f.level, f.vpn & level_cover(int'(f.level)), f.table_ppn, 1'b0};
+  endfunction
+
+  function automatic bit vs_cleared(wc_rec_t r, ctx_kill_t k, va_probe_t p);
+    return k.valid && (k.vmid_mask[r.vmid] || k.ctx_mask[r.ctx])
+        || p.valid && (p.vmid_mask[r.vmid] || p.ctx_mask[r.ctx]) && covers(r, p.vpn);
+  endfunction
+
+  function automatic wc_legal_t vs_legal(vswc_req_t req, ctx_kill_t k, va_probe_t p);
+    wc_rec_t view[$];
+    foreach (vs_m[i]) if (!vs_cleared(vs_m[i], k, p)) view.push_back(vs_m[i]);
+    return legal_of(view, req.vmid_idx, req.ctx_idx, req.vpn);
   endfunction
 
   // g walk cache model
-  function automatic bit gw_cleared(gw_rec_t r, ctx_kill_t k, gpa_probe_t p);
-    return k.valid && k.g_stage && k.vmid_mask[r.vmid]
-        || p.valid && p.vmid_mask[r.vmid] && ((r.tag ^ p.gppn) & level_cover(int'(r.level))) == '0;
+  function automatic wc_rec_t gw_record(gwc_fill_t f);
+    return '{f.vmid_idx, '0, f.level, f.gppn & level_cover(int'(f.level)), f.table_ppn, 1'b0};
+  endfunction
+
+  function automatic bit gw_cleared(wc_rec_t r, ctx_kill_t k, gpa_probe_t p);
+    return k.valid && k.g_stage && k.vmid_mask[r.vmid] ||
+        p.valid && p.vmid_mask[r.vmid] && covers(r, p.gppn);
   endfunction
 
   function automatic wc_legal_t gw_legal(bit [VMID_IDX_W-1:0] vmid, bit [GPPN_W-1:0] gppn);
-    wc_legal_t legal;
-    int required;
-    legal.count = 0;
-    required = 4;
-    foreach (gw_view[i]) begin
-      if (gw_view[i].vmid == vmid && ((gw_view[i].tag ^ gppn) & level_cover(
-              int'(gw_view[i].level)
-          )) == '0) begin
-        legal_add(legal, int'(gw_view[i].level), gw_view[i].ppn, gw_view[i].maybe, required);
-      end
-    end
-    legal_trim(legal, required);
-    return legal;
-  endfunction
-
-  function automatic void gw_insert(gwc_fill_t f, int occupied);
-    int found;
-    bit [GPPN_W-1:0] tag;
-    tag   = f.gppn & level_cover(int'(f.level));
-    found = -1;
-    foreach (gw_m[i]) begin
-      if (gw_m[i].vmid == f.vmid_idx && gw_m[i].level == f.level && gw_m[i].tag == tag) found = i;
-    end
-    if (found < 0 || gw_m[found].maybe) begin
-      if (occupied - (found < 0 ? 0 : 1) >= GW_CAPACITY) begin
-        foreach (gw_m[i]) gw_m[i].maybe = 1'b1;
-      end
-    end
-    if (found >= 0) begin
-      gw_m[found].ppn   = f.table_ppn;
-      gw_m[found].maybe = 1'b0;
-    end else begin
-      gw_m.push_back('{f.vmid_idx, f.level, tag, f.table_ppn, 1'b0});
-    end
+    return legal_of(gw_view, vmid, '0, gppn);
   endfunction
 
   // probes pending at a cycle: arrived and their done pulse not yet seen
@@ -969,14 +942,13 @@ module tb_wc;
       if (vs_cleared(vs_m[i], kill, va_probe)) vs_m.delete(i);
     end
     if (vs_fill_take) begin
-      vs_rec_t as_rec;
-      as_rec = '{vs_fill.vmid_idx, vs_fill.ctx_idx, vs_fill.level, vs_fill.vpn, '0, 1'b0};
-      if (vs_fill.epoch.vs_epoch == vs_epoch[vs_fill.vmid_idx]
-          && vs_fill.epoch.ctx_epoch == cx_epoch[vs_fill.ctx_idx]
-          && !vs_cleared(
-              as_rec, kill, va_probe
-          )) begin
-        vs_insert(vs_fill, vs_occupied);
+      wc_rec_t record;
+      bit current;
+      record = vs_record(vs_fill);
+      current = vs_fill.epoch.vs_epoch == vs_epoch[vs_fill.vmid_idx]
+          && vs_fill.epoch.ctx_epoch == cx_epoch[vs_fill.ctx_idx];
+      if (current && !vs_cleared(record, kill, va_probe)) begin
+        wc_insert(vs_m, record, vs_occupied, VS_CAPACITY);
       end
     end
 
@@ -988,14 +960,12 @@ module tb_wc;
       if (gw_cleared(gw_m[i], kill, gpa_probe)) gw_m.delete(i);
     end
     if (gw_take) begin
-      gw_rec_t as_rec;
-      as_rec = '{gw_fill.vmid_idx, gw_fill.level, gw_fill.gppn, '0, 1'b0};
-      if (gw_fill.g_epoch == g_epoch[gw_fill.vmid_idx] && !gw_cleared(
-              as_rec, kill, gpa_probe
-          ) && !probe_covers(
-              gw_fill.vmid_idx, gw_fill.gppn, level_cover(int'(gw_fill.level))
-          )) begin
-        gw_insert(gw_fill, gw_occupied);
+      wc_rec_t record;
+      bit live;
+      record = gw_record(gw_fill);
+      live   = gw_fill.g_epoch == g_epoch[gw_fill.vmid_idx] && !gw_cleared(record, kill, gpa_probe);
+      if (live && !probe_covers(record.vmid, record.tag, level_cover(int'(record.level)))) begin
+        wc_insert(gw_m, record, gw_occupied, GW_CAPACITY);
       end
     end
 
