@@ -1286,6 +1286,17 @@ module tb_ctx;
     next_l2_note = 1;
   endtask
 
+  task automatic split_for(ctx_bind_t bind_in, logic vs_split, logic g_split, logic global_map);
+    next_split_value = '{
+        vs_split: vs_split,
+        g_split: g_split,
+        global_map: global_map,
+        vmid_idx: bind_in.vmid_idx,
+        ctx_idx: bind_in.ctx_idx
+    };
+    next_split = 1;
+  endtask
+
   // random background traffic
   int rate_resolve;
   int rate_fence;
@@ -1677,14 +1688,7 @@ module tb_ctx;
 
     // context split escalates the address fence of that asid
     note_for(bind_a, 1'b0, SIZE_4K);
-    next_split_value = '{
-        vs_split: 1'b1,
-        g_split: 1'b0,
-        global_map: 1'b0,
-        vmid_idx: bind_a.vmid_idx,
-        ctx_idx: bind_a.ctx_idx
-    };
-    next_split = 1;
+    split_for(bind_a, 1'b1, 1'b0, 1'b0);
     step();
     epoch_before = ctx_state.ctx_epoch[bind_a.ctx_idx];
     fence_alone(fence_for(FENCE_VA_PROBE, key_a, 1'b0, 38'h1234), blocked);
@@ -1700,14 +1704,7 @@ module tb_ctx;
 
     // global split escalates to the vmid
     note_for(bind_b, 1'b1, SIZE_4K);
-    next_split_value = '{
-        vs_split: 1'b1,
-        g_split: 1'b0,
-        global_map: 1'b1,
-        vmid_idx: bind_b.vmid_idx,
-        ctx_idx: bind_b.ctx_idx
-    };
-    next_split = 1;
+    split_for(bind_b, 1'b1, 1'b0, 1'b1);
     step();
     epoch_before = ctx_state.vs_epoch[bind_b.vmid_idx];
     fence_alone(fence_for(FENCE_VA_PROBE, key_b, 1'b1, 38'h77), blocked);
@@ -1721,14 +1718,7 @@ module tb_ctx;
         g_epoch: ctx_state.g_epoch[bind_b.vmid_idx]
     };
     next_g_note = 1;
-    next_split_value = '{
-        vs_split: 1'b0,
-        g_split: 1'b1,
-        global_map: 1'b0,
-        vmid_idx: bind_b.vmid_idx,
-        ctx_idx: bind_b.ctx_idx
-    };
-    next_split = 1;
+    split_for(bind_b, 1'b0, 1'b1, 1'b0);
     step();
     epoch_before = ctx_state.g_epoch[bind_b.vmid_idx];
     fence_alone(fence_for(FENCE_GPA_PROBE, key_b, 1'b1, 38'h99), blocked);
@@ -1742,14 +1732,7 @@ module tb_ctx;
     next_fence = fence_for(FENCE_VA_PROBE, key_b, 1'b0, 38'h5);
     next_fence_valid = 1'b1;
     step();
-    next_split_value = '{
-        vs_split: 1'b1,
-        g_split: 1'b0,
-        global_map: 1'b0,
-        vmid_idx: bind_b.vmid_idx,
-        ctx_idx: bind_b.ctx_idx
-    };
-    next_split = 1;
+    split_for(bind_b, 1'b1, 1'b0, 1'b0);
     step();
     run(1);
     if (ctx_state.ctx_epoch[bind_b.ctx_idx] != EPOCH_W'(epoch_before + 1))
