@@ -12,20 +12,18 @@ module tb_regs;
   int errors = 0;
   int expected[string];
 
-  // lowest set bit of a flit with one field set
-  function automatic int flit_lsb(sdn_flit_t flit);
+  // lowest set bit of a flit or strap with one field set
+  function automatic int lowest_bit(logic [FLIT_W-1:0] value);
     for (int bit_index = 0; bit_index < FLIT_W; bit_index++) begin
-      if (flit[bit_index]) return bit_index;
+      if (value[bit_index]) return bit_index;
     end
     return -1;
   endfunction
 
-  function automatic int strap_lsb(strap_t strap);
-    for (int bit_index = 0; bit_index < $bits(strap_t); bit_index++) begin
-      if (strap[bit_index]) return bit_index;
-    end
-    return -1;
-  endfunction
+  `define EXPECT_LSB(NAME, VALUE, FIELD, ONE) \
+    VALUE = '0; \
+    VALUE.FIELD = ONE; \
+    expected[NAME] = lowest_bit(FLIT_W'(VALUE));
 
   // a field that the header names by one _BIT macro
   function automatic void expect_one_bit(string name, int width);
@@ -165,39 +163,17 @@ module tb_regs;
     expected["PERM_R"] = perm_bit(perm);
 
     // flit field positions
-    flit = '0;
-    flit.msg = sdn_msg_e'(1);
-    expected["FLIT_MSG_LSB"] = flit_lsb(flit);
-    flit = '0;
-    flit.origin = 1;
-    expected["FLIT_ORIGIN_LSB"] = flit_lsb(flit);
-    flit = '0;
-    flit.tag = 1;
-    expected["FLIT_TAG_LSB"] = flit_lsb(flit);
-    flit = '0;
-    flit.op = req_op_e'(1);
-    expected["FLIT_OP_LSB"] = flit_lsb(flit);
-    flit = '0;
-    flit.virt = 1'b1;
-    expected["FLIT_VIRT_BIT"] = flit_lsb(flit);
-    flit = '0;
-    flit.rs1_x0 = 1'b1;
-    expected["FLIT_RS1_X0_BIT"] = flit_lsb(flit);
-    flit = '0;
-    flit.rs2_x0 = 1'b1;
-    expected["FLIT_RS2_X0_BIT"] = flit_lsb(flit);
-    flit = '0;
-    flit.vmid = 1;
-    expected["FLIT_VMID_LSB"] = flit_lsb(flit);
-    flit = '0;
-    flit.rs2 = 1;
-    expected["FLIT_RS2_LSB"] = flit_lsb(flit);
-    flit = '0;
-    flit.page = 1;
-    expected["FLIT_PAGE_LSB"] = flit_lsb(flit);
-    flit = '0;
-    flit.hold = 1'b1;
-    expected["FLIT_HOLD_BIT"] = flit_lsb(flit);
+    `EXPECT_LSB("FLIT_MSG_LSB", flit, msg, sdn_msg_e'(1))
+    `EXPECT_LSB("FLIT_ORIGIN_LSB", flit, origin, 1)
+    `EXPECT_LSB("FLIT_TAG_LSB", flit, tag, 1)
+    `EXPECT_LSB("FLIT_OP_LSB", flit, op, req_op_e'(1))
+    `EXPECT_LSB("FLIT_VIRT_BIT", flit, virt, 1'b1)
+    `EXPECT_LSB("FLIT_RS1_X0_BIT", flit, rs1_x0, 1'b1)
+    `EXPECT_LSB("FLIT_RS2_X0_BIT", flit, rs2_x0, 1'b1)
+    `EXPECT_LSB("FLIT_VMID_LSB", flit, vmid, 1)
+    `EXPECT_LSB("FLIT_RS2_LSB", flit, rs2, 1)
+    `EXPECT_LSB("FLIT_PAGE_LSB", flit, page, 1)
+    `EXPECT_LSB("FLIT_HOLD_BIT", flit, hold, 1'b1)
 
     // flit field widths
     expected["FLIT_WIDTH"] = $bits(sdn_flit_t);
@@ -217,15 +193,9 @@ module tb_regs;
     expected["CREDIT_REQUEST_BIT"] = int'(SDN_CLASS_REQUEST);
     expected["CREDIT_RESPONSE_BIT"] = int'(SDN_CLASS_RESPONSE);
     expected["SDN_CREDITS"] = int'(SDN_CREDITS);
-    strap = '0;
-    strap.instance_id = 1;
-    expected["STRAP_INSTANCE_LSB"] = strap_lsb(strap);
-    strap = '0;
-    strap.root = 1'b1;
-    expected["STRAP_ROOT_BIT"] = strap_lsb(strap);
-    strap = '0;
-    strap.child_present = 1;
-    expected["STRAP_CHILD_LSB"] = strap_lsb(strap);
+    `EXPECT_LSB("STRAP_INSTANCE_LSB", strap, instance_id, 1)
+    `EXPECT_LSB("STRAP_ROOT_BIT", strap, root, 1'b1)
+    `EXPECT_LSB("STRAP_CHILD_LSB", strap, child_present, 1)
     expected["STRAP_WIDTH"] = $bits(strap_t);
     expected["STRAP_INSTANCE_WIDTH"] = $bits(strap.instance_id);
     expected["STRAP_CHILD_WIDTH"] = $bits(strap.child_present);
@@ -283,3 +253,5 @@ module tb_regs;
   end
 
 endmodule
+
+`undef EXPECT_LSB
