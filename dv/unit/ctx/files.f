@@ -6,4 +6,5 @@ rtl/dkt_pkg.sv
 rtl/l2/dkt_l2_pkg.sv
 rtl/wc/dkt_gtlb_pkg.sv
 -f rtl/scrub/dkt_scrub.f
+dv/unit/common/tb_unit_pkg.sv
 dv/unit/ctx/tb_ctx.sv

@@ -2074,12 +2074,7 @@ module tb_ctx;
         "stats: %0d resolves, %0d vmid and %0d ctx evictions, %0d fences, %0d blocked, %0d advances, %0d sweeps, %0d exact latency checks",
         stat_resolves, stat_vmid_evictions, stat_ctx_evictions, stat_fences, stat_blocked,
         stat_advances, stat_sweeps, exact_latency_checks);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule

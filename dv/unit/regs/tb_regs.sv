@@ -248,8 +248,7 @@ module tb_regs;
     $display("MEASURE header values checked: %0d", dkt_regs_count());
     $display("MEASURE header values checked against the reference model: %0d",
              dkt_regs_model_compared());
-    if (errors == 0) $display("TEST PASSED");
-    $finish;
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule

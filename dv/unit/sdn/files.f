@@ -3,4 +3,5 @@
 rtl/dkt_pkg.sv
 -f rtl/sdn/dkt_sdn.f
 dv/unit/sdn/tb_sdn.vlt
+dv/unit/common/tb_unit_pkg.sv
 dv/unit/sdn/tb_sdn.sv

@@ -1316,9 +1316,7 @@ module tb_sdn;
     require("grants after one", count_after_withheld, knobs.evict_per_mille != 0 ? 100 : 0);
     $display("  %-22s %0d", "worst broadcast", worst_broadcast);
 
-    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule

@@ -3639,9 +3639,7 @@ module tb_walk;
     $display("commits stopped by a fence %0d, no_fill answers after fills %0d", commits_cut,
              no_fill_after_fills);
     if (walks_done == 0) fail("no walk finished");
-    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule

@@ -7,4 +7,5 @@ rtl/l2/dkt_l2_pkg.sv
 rtl/l2/dkt_l2_ram_port.sv
 rtl/l2/dkt_l2_bank.sv
 dv/unit/wc/tb_wc.vlt
+dv/unit/common/tb_unit_pkg.sv
 dv/unit/wc/tb_wc.sv

@@ -1417,12 +1417,7 @@ module tb_wc;
     $display("stats: %0d g fills %0d dropped %0d withdrawn, %0d kills, %0d probes, %0d scrubs",
              stat_g_fills, stat_g_dropped, stat_withdrawn, stat_kills, stat_probes, stat_scrubs);
     $display("stats: %0d wraps", stat_wraps);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule

@@ -899,9 +899,7 @@ module tb_wsched;
     require("most passed", count_most_passed, knobs.min_most_passed);
     require("access out of reset", count_first_access, knobs.min_first_access);
 
-    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule
