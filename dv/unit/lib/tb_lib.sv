@@ -395,6 +395,13 @@ module tb_lib;
   end
 
   // sequential models
+  function automatic logic select_wrong(logic found, logic [63:0] one_hot, logic [7:0] index,
+                                        logic expect_found, int expect_index);
+    return found !== expect_found
+        || (expect_found && (one_hot !== 64'(1) << expect_index || int'(index) != expect_index))
+        || (!expect_found && one_hot !== '0);
+  endfunction
+
   task automatic run_rr_arb();
     int start;
     int grants[ARB_W];
@@ -433,9 +440,7 @@ module tb_lib;
         end
       end
 
-      if (arb_found !== expect_found
-          || (expect_found && (arb_grant !== ARB_W'(1 << expect_index)
-          || int'(arb_index) != expect_index)) || (!expect_found && arb_grant !== '0)) begin
+      if (select_wrong(arb_found, 64'(arb_grant), 8'(arb_index), expect_found, expect_index)) begin
         fail($sformatf("rr_arb req %b start %0d got %b/%0d", arb_req, start, arb_grant, arb_index));
       end
 
@@ -488,9 +493,7 @@ module tb_lib;
         end
       end
 
-      if (age_found !== expect_found
-          || (expect_found && (age_oldest !== AGE_W'(1 << expect_index)
-          || int'(age_index) != expect_index)) || (!expect_found && age_oldest !== '0)) begin
+      if (select_wrong(age_found, 64'(age_oldest), 8'(age_index), expect_found, expect_index)) begin
         fail($sformatf(
              "age_matrix req %b got %b/%0d expected slot %0d",
              age_req,
