@@ -950,6 +950,18 @@ module tb_ctx;
     end
   endtask
 
+  function automatic epoch_reg_t epoch_edge(epoch_reg_t entry, logic advance, logic noted);
+    if (sweep_done) entry.floor = entry.snapshot;
+    if (sweep_start) entry.snapshot = entry.epoch;
+    if (advance) begin
+      entry.epoch += 1;
+      entry.used = 1'b0;
+    end else if (noted) begin
+      entry.used = 1'b1;
+    end
+    return entry;
+  endfunction
+
   // register updates at the closing edge
   task automatic update_registers();
     logic [2:0] l2_bit;
@@ -981,28 +993,10 @@ module tb_ctx;
     for (int v = 0; v < VMID_ENTRIES; v++) begin
       logic vs_now;
       logic g_now;
-      vs_now = vs_note_here(v);
-      g_now  = g_note_here(v);
-      if (sweep_done) begin
-        m_vs[v].floor = m_vs[v].snapshot;
-        m_g[v].floor  = m_g[v].snapshot;
-      end
-      if (sweep_start) begin
-        m_vs[v].snapshot = m_vs[v].epoch;
-        m_g[v].snapshot  = m_g[v].epoch;
-      end
-      if (adv_vs[v]) begin
-        m_vs[v].epoch += 1;
-        m_vs[v].used = 1'b0;
-      end else if (vs_now) begin
-        m_vs[v].used = 1'b1;
-      end
-      if (adv_g[v]) begin
-        m_g[v].epoch += 1;
-        m_g[v].used = 1'b0;
-      end else if (g_now) begin
-        m_g[v].used = 1'b1;
-      end
+      vs_now  = vs_note_here(v);
+      g_now   = g_note_here(v);
+      m_vs[v] = epoch_edge(m_vs[v], adv_vs[v], vs_now);
+      m_g[v]  = epoch_edge(m_g[v], adv_g[v], g_now);
       if (clear_vmid[v] || adv_vs[v]) begin
         m_vmid_sizes[v] = '0;
         m_vs_split[v]   = 1'b0;
@@ -1025,14 +1019,7 @@ module tb_ctx;
       logic sizes_now;
       ctx_now   = ctx_note_here(c);
       sizes_now = ctx_now && vs_current;
-      if (sweep_done) m_cx[c].floor = m_cx[c].snapshot;
-      if (sweep_start) m_cx[c].snapshot = m_cx[c].epoch;
-      if (adv_ctx[c]) begin
-        m_cx[c].epoch += 1;
-        m_cx[c].used = 1'b0;
-      end else if (ctx_now) begin
-        m_cx[c].used = 1'b1;
-      end
+      m_cx[c]   = epoch_edge(m_cx[c], adv_ctx[c], ctx_now);
       if (clear_ctx[c] || adv_ctx[c]) begin
         m_ctx_sizes[c] = '0;
         m_ctx_split[c] = 1'b0;
