@@ -1719,6 +1719,11 @@ Unit testbenches
        cause function and the permission bits through its translations of
        four Sv39 leaves that differ in one permission each.
 
+Every unit testbench ends its run through ``tb_unit_pkg`` in
+``dv/unit/common``, which stops with ``$fatal`` and ``TEST FAILED`` when any
+error was counted and prints ``TEST PASSED`` otherwise. The folder holds no
+tests of its own.
+
 A copy of the RTL that shows the poison to the walker commit one cycle late
 fails the fill check of dv/unit/walk in backpressure (seed 8), done_fence and
 every seed of stress and poison. Fills after an address probe move no
