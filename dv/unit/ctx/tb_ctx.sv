@@ -387,32 +387,28 @@ module tb_ctx;
   endtask
 
   // reference agent
-  function automatic logic pinned_vmid(int v);
+  function automatic logic pinned_index(int index, logic by_ctx);
+    ctx_bind_t held[$];
     for (int r = 0; r < NUM_REF; r++) begin
-      if (refs[r].valid && int'(refs[r].vmid_idx) == v) return 1'b1;
-      if (refs_prev[r].valid && int'(refs_prev[r].vmid_idx) == v) return 1'b1;
+      if (refs[r].valid) held.push_back('{refs[r].vmid_idx, refs[r].ctx_idx});
+      if (refs_prev[r].valid) held.push_back('{refs_prev[r].vmid_idx, refs_prev[r].ctx_idx});
     end
     for (int s = 0; s < NUM_CORES; s++) begin
-      if (cur_pending[s] && int'(cur_pending_bind[s].vmid_idx) == v) return 1'b1;
+      if (cur_pending[s]) held.push_back(cur_pending_bind[s]);
     end
-    foreach (bind_recent[i]) begin
-      if (int'(bind_recent[i].vmid_idx) == v) return 1'b1;
+    foreach (bind_recent[i]) held.push_back(bind_recent[i]);
+    foreach (held[i]) begin
+      if ((by_ctx ? int'(held[i].ctx_idx) : int'(held[i].vmid_idx)) == index) return 1'b1;
     end
     return 1'b0;
   endfunction
 
+  function automatic logic pinned_vmid(int v);
+    return pinned_index(v, 1'b0);
+  endfunction
+
   function automatic logic pinned_ctx(int c);
-    for (int r = 0; r < NUM_REF; r++) begin
-      if (refs[r].valid && int'(refs[r].ctx_idx) == c) return 1'b1;
-      if (refs_prev[r].valid && int'(refs_prev[r].ctx_idx) == c) return 1'b1;
-    end
-    for (int s = 0; s < NUM_CORES; s++) begin
-      if (cur_pending[s] && int'(cur_pending_bind[s].ctx_idx) == c) return 1'b1;
-    end
-    foreach (bind_recent[i]) begin
-      if (int'(bind_recent[i].ctx_idx) == c) return 1'b1;
-    end
-    return 1'b0;
+    return pinned_index(c, 1'b1);
   endfunction
 
   // A new reference copies one that stays valid in the same cycle, and the
@@ -954,6 +950,18 @@ module tb_ctx;
     end
   endtask
 
+  function automatic epoch_reg_t epoch_edge(epoch_reg_t entry, logic advance, logic noted);
+    if (sweep_done) entry.floor = entry.snapshot;
+    if (sweep_start) entry.snapshot = entry.epoch;
+    if (advance) begin
+      entry.epoch += 1;
+      entry.used = 1'b0;
+    end else if (noted) begin
+      entry.used = 1'b1;
+    end
+    return entry;
+  endfunction
+
   // register updates at the closing edge
   task automatic update_registers();
     logic [2:0] l2_bit;
@@ -985,28 +993,10 @@ module tb_ctx;
     for (int v = 0; v < VMID_ENTRIES; v++) begin
       logic vs_now;
       logic g_now;
-      vs_now = vs_note_here(v);
-      g_now  = g_note_here(v);
-      if (sweep_done) begin
-        m_vs[v].floor = m_vs[v].snapshot;
-        m_g[v].floor  = m_g[v].snapshot;
-      end
-      if (sweep_start) begin
-        m_vs[v].snapshot = m_vs[v].epoch;
-        m_g[v].snapshot  = m_g[v].epoch;
-      end
-      if (adv_vs[v]) begin
-        m_vs[v].epoch += 1;
-        m_vs[v].used = 1'b0;
-      end else if (vs_now) begin
-        m_vs[v].used = 1'b1;
-      end
-      if (adv_g[v]) begin
-        m_g[v].epoch += 1;
-        m_g[v].used = 1'b0;
-      end else if (g_now) begin
-        m_g[v].used = 1'b1;
-      end
+      vs_now  = vs_note_here(v);
+      g_now   = g_note_here(v);
+      m_vs[v] = epoch_edge(m_vs[v], adv_vs[v], vs_now);
+      m_g[v]  = epoch_edge(m_g[v], adv_g[v], g_now);
       if (clear_vmid[v] || adv_vs[v]) begin
         m_vmid_sizes[v] = '0;
         m_vs_split[v]   = 1'b0;
@@ -1029,14 +1019,7 @@ module tb_ctx;
       logic sizes_now;
       ctx_now   = ctx_note_here(c);
       sizes_now = ctx_now && vs_current;
-      if (sweep_done) m_cx[c].floor = m_cx[c].snapshot;
-      if (sweep_start) m_cx[c].snapshot = m_cx[c].epoch;
-      if (adv_ctx[c]) begin
-        m_cx[c].epoch += 1;
-        m_cx[c].used = 1'b0;
-      end else if (ctx_now) begin
-        m_cx[c].used = 1'b1;
-      end
+      m_cx[c]   = epoch_edge(m_cx[c], adv_ctx[c], ctx_now);
       if (clear_ctx[c] || adv_ctx[c]) begin
         m_ctx_sizes[c] = '0;
         m_ctx_split[c] = 1'b0;
@@ -1288,6 +1271,17 @@ module tb_ctx;
     next_l2_note_value.epoch.vs_epoch = m_vs[bind_in.vmid_idx].epoch;
     next_l2_note_value.epoch.ctx_epoch = m_cx[bind_in.ctx_idx].epoch;
     next_l2_note = 1;
+  endtask
+
+  task automatic split_for(ctx_bind_t bind_in, logic vs_split, logic g_split, logic global_map);
+    next_split_value = '{
+        vs_split: vs_split,
+        g_split: g_split,
+        global_map: global_map,
+        vmid_idx: bind_in.vmid_idx,
+        ctx_idx: bind_in.ctx_idx
+    };
+    next_split = 1;
   endtask
 
   // random background traffic
@@ -1681,14 +1675,7 @@ module tb_ctx;
 
     // context split escalates the address fence of that asid
     note_for(bind_a, 1'b0, SIZE_4K);
-    next_split_value = '{
-        vs_split: 1'b1,
-        g_split: 1'b0,
-        global_map: 1'b0,
-        vmid_idx: bind_a.vmid_idx,
-        ctx_idx: bind_a.ctx_idx
-    };
-    next_split = 1;
+    split_for(bind_a, 1'b1, 1'b0, 1'b0);
     step();
     epoch_before = ctx_state.ctx_epoch[bind_a.ctx_idx];
     fence_alone(fence_for(FENCE_VA_PROBE, key_a, 1'b0, 38'h1234), blocked);
@@ -1704,14 +1691,7 @@ module tb_ctx;
 
     // global split escalates to the vmid
     note_for(bind_b, 1'b1, SIZE_4K);
-    next_split_value = '{
-        vs_split: 1'b1,
-        g_split: 1'b0,
-        global_map: 1'b1,
-        vmid_idx: bind_b.vmid_idx,
-        ctx_idx: bind_b.ctx_idx
-    };
-    next_split = 1;
+    split_for(bind_b, 1'b1, 1'b0, 1'b1);
     step();
     epoch_before = ctx_state.vs_epoch[bind_b.vmid_idx];
     fence_alone(fence_for(FENCE_VA_PROBE, key_b, 1'b1, 38'h77), blocked);
@@ -1725,14 +1705,7 @@ module tb_ctx;
         g_epoch: ctx_state.g_epoch[bind_b.vmid_idx]
     };
     next_g_note = 1;
-    next_split_value = '{
-        vs_split: 1'b0,
-        g_split: 1'b1,
-        global_map: 1'b0,
-        vmid_idx: bind_b.vmid_idx,
-        ctx_idx: bind_b.ctx_idx
-    };
-    next_split = 1;
+    split_for(bind_b, 1'b0, 1'b1, 1'b0);
     step();
     epoch_before = ctx_state.g_epoch[bind_b.vmid_idx];
     fence_alone(fence_for(FENCE_GPA_PROBE, key_b, 1'b1, 38'h99), blocked);
@@ -1746,14 +1719,7 @@ module tb_ctx;
     next_fence = fence_for(FENCE_VA_PROBE, key_b, 1'b0, 38'h5);
     next_fence_valid = 1'b1;
     step();
-    next_split_value = '{
-        vs_split: 1'b1,
-        g_split: 1'b0,
-        global_map: 1'b0,
-        vmid_idx: bind_b.vmid_idx,
-        ctx_idx: bind_b.ctx_idx
-    };
-    next_split = 1;
+    split_for(bind_b, 1'b1, 1'b0, 1'b0);
     step();
     run(1);
     if (ctx_state.ctx_epoch[bind_b.ctx_idx] != EPOCH_W'(epoch_before + 1))
@@ -2095,12 +2061,7 @@ module tb_ctx;
         "stats: %0d resolves, %0d vmid and %0d ctx evictions, %0d fences, %0d blocked, %0d advances, %0d sweeps, %0d exact latency checks",
         stat_resolves, stat_vmid_evictions, stat_ctx_evictions, stat_fences, stat_blocked,
         stat_advances, stat_sweeps, exact_latency_checks);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule
