@@ -53,7 +53,10 @@ the ``dv/tb`` rows first, and compiles the mutated copies at ``-O0`` without
 coverage, because a mutant run is short and its build is not. Each run of a
 mutated copy gets three times the limit of a test, since an ``-O0`` model
 simulates about five times slower. A row whose test column names an eqy
-script (M16) runs that proof instead. M04 and M23 run on
+script (M16) runs that proof instead. The proof writes its result file beside
+its eqy log in the build folder and reports whether it differs from the
+committed ``dv/mutants/M16.result``, which only
+``dv/mutants/prove_equivalent M16 --record`` rewrites. M04 and M23 run on
 ``dv/unit/ctx evict_pinned``, which kills both in a fraction of the time of
 resolve_evict. The rows in dkt_l1, the L2 probe unit and dkt_l2 itself run on
 ``dv/tb``, because no unit testbench holds those units.
