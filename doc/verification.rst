@@ -1370,21 +1370,22 @@ core's walk of the page had ended 20 cycles before, and were set up again on
 a new page, where they passed. The interface leaves the reads of a lookup
 free, so this is not checked.
 
-``bcast_stall`` passes on seeds 1 and 2 under ``make test UNIT=dv/tree
-TEST=bcast_stall`` and on seeds 3 and 4 with the same binary. On each seed
-28 to 107 answers from before a change were accepted after the handshake of
-the fence that covers it, and every fence open when the stalls ended was
-answered at most 482 to 684 cycles later. While every core of leaf 2 held
-ready low and the leaf broadcast fences of its own contexts, it raised the
-restart hold 179 to 793 cycles into the stall and kept it until its cores
-took responses again. The local fences of the other three instances then
-waited at their ports for up to 10,452 to 11,162 cycles, the length of the
-stall. The interface allows this, because a translation that fences have
-sent back twice keeps the hold raised until it is answered, and a
-translation behind a held response is not answered. With leaf 2 quiet no
-hold came from it, and the longest wait at a port was 859 to 1,016 cycles,
-under holds raised by the other instances. Every local fence that was
-handshaken was answered within 11 cycles.
+The tests file runs ``bcast_stall`` on 38 seeds. The figures below come
+from seeds 1 and 2 on commit bdf2cc1, each run by hand from the binary of
+``make test UNIT=dv/tree`` with the arguments that make test gives it, and
+both passed. On seeds 1 and 2, 31 and 24 answers from before a change were
+accepted after the handshake of the fence that covers it, and every fence
+open when the stalls ended was answered at most 488 and 486 cycles later.
+While every core of leaf 2 held ready low and the leaf broadcast fences of
+its own contexts, it raised the restart hold 1,675 and 1,822 cycles into the
+stall and kept it until its cores took responses again. The local fences of
+the other three instances then waited at their ports for up to 9,560 and
+9,422 cycles, about the rest of the stall. The interface allows this,
+because a translation that fences have sent back twice keeps the hold
+raised until it is answered, and a translation behind a held response is not
+answered. With leaf 2 quiet no hold came from it, and the longest wait at a
+port was 945 and 896 cycles, under holds raised by the other instances.
+Every local fence that was handshaken was answered within 10 cycles.
 
 ``bcast_flit_delay`` and ``bcast_flit_time`` pass on seed 1 (``make test
 UNIT=dv/tree TEST='bcast_flit_*'``) in 34 and 8 seconds of simulator CPU

@@ -231,7 +231,7 @@ of four instances two hops deep (root, two children, one grandchild).
 | Random translations on every instance with broadcast and local fences of every form from every instance, 12,000 requests and 240 fences on seeds 1 and 3, 6,000 and 120 on seed 2 | no mismatch, every request within the response bound | no mismatch, no request past the bound before its growth for covering fences | `bcast_random` (seeds 1, 2, 3) |
 | Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound grown by the restart limit (19,264 to 31,936 cycles) | 671 to 1,327 | `restart_limit` |
 | Applies held by the root without their dones while broadcasts flood the tree and credits for flits up link 1 return after 64 cycles, and every fence answered afterwards | stops at 32, nothing lost, no hang | 32 for 292 and 433 cycles, every fence answered (1,970 to 2,342 cycles after the flood) | `bcast_apply_room` (seeds 1, 2) |
-| Broadcast fences of every form while the cores of one instance, or the originating cores, hold their responses back for up to 11,240 cycles, latest answer of a fence open when the stall ends | within the response bound (10,240) after the stall | 684 and 637 cycles | `bcast_stall` (seeds 1, 2) |
+| Broadcast fences of every form while the cores of one instance, or the originating cores, hold their responses back for up to 11,240 cycles, latest answer of a fence open when the stall ends | within the response bound (10,240) after the stall | 488 and 486 cycles | `bcast_stall` (seeds 1, 2, commit bdf2cc1) |
 
 ### Coverage
 
@@ -348,7 +348,7 @@ fails on any error that its pattern does not match.
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound, with two walkers in place of 16. All three pass at full size. |
 | Mutants | Every one of the 36 rows is enabled. Each row is a deliberate one-line fault, applied to a copy of the repository. Thirty rows were drawn at random. M32 to M37 were placed by hand on lines that changed after the draw (the eviction withhold in dkt_ctx_resolve and dkt_sdn, the alive flop of dkt_ctx_resolve, the relookup hold, the free-entry count of the walk scheduler and the PTE valid of the walker step), and each is killed by a unit test (`doc/verification.rst`). In the `bash .ci/run` of commit 1e11668, `make mutants` killed 33 rows, proved M16 equivalent and waived two. Two rows are waived as equivalent, each proved by eqy at reduced sizes (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
-| Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. A core that holds back the response of such a translation keeps the hold raised until it accepts it. In `bcast_stall`, a leaf whose cores held their responses for 11,240 cycles while broadcasting raised the hold within the stall, and the local fences of the other three instances waited at their ports until the stall ended (up to 11,123 cycles on seed 1). |
+| Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. A core that holds back the response of such a translation keeps the hold raised until it accepts it. In `bcast_stall` on commit bdf2cc1, a leaf whose cores held their responses for 11,240 cycles while broadcasting raised the hold 1,675 and 1,822 cycles into the stall (seeds 1 and 2), and the local fences of the other three instances waited at their ports until the stall ended, up to 9,560 and 9,422 cycles. |
 | Fence parked on an epoch floor at the top level | `floor_park` (seeds 1 to 3) steps one context's epoch about 3,930 times in 4,000 fences, one step every 28 cycles with walks that read no memory, while address fences keep one L2 bank probing in 92% of cycles. It fails because no fence is parked. Each step needs a fill from a walk that starts after the fence, and the urgent scrubber moves the floor within 1,541 cycles, so a park needs a step every 12 cycles or less (24 after an idle sweep). `floor_note_park` (seeds 1 to 3) fences on each fill note of the current epoch instead, steps once in about 28 cycles (26 without its checks of the skipped advance) and fails the same way, because two urgent sweeps of 936 to 1,476 cycles each leave too little time for the last 127 steps. A park is shown only by the dkt_ctx unit test `floor_block`. The model binds a parked fence from its retry where the retry can be told apart, otherwise from its answer, and no top-level test changes a table under a parked fence. |
 | Address fence with an ASID in the L2 | An sfence.vma or hfence.vvma with an address and an ASID removes its page from the L2 banks and the 1G array for every ASID of its VMID, not only the one that it names. Global entries are kept, as required. The L2 probe matches an entry on the fence's VMID mask or its context mask (`probe_clears` in `rtl/l2/dkt_l2_pkg.sv`, line 266), and the fence unit fills the VMID mask for both rs2 forms (`rtl/ctx/dkt_ctx_kill.sv`, line 32). The L1 slices read the VMID mask only for rs2 x0. The VS walk cache matches in the same way as the L2 (`rtl/wc/dkt_vswc.sv`, line 86). The other address spaces of the VM lose their entries for the fenced page, one for each page size they hold, and walk again on their next miss there. No translation is wrong, and no test measures the loss. |
 | Scrubber never idles | dkt_scrub starts a sweep in the cycle after the last one ends (`rtl/scrub/dkt_scrub.sv`, lines 92 and 102), also when no epoch has moved since its snapshot, because it has no input that shows an advance. A sweep that is not urgent takes only RAM cycles that no lookup, fill or probe wants, so it adds no latency, but each set read reads every macro of its L2 bank (16) or of the G-TLB (8). With the block idle the scrubber reads a set in 128 of every 133 cycles of each array, and it took 90.9% of the L2 bank and G-TLB cycles in `smoke`, 89.1% in `l2_hit_latency` (whose hits still took 7 cycles), 95.0% in `fence_stall` (seed 1, mostly idle) and 25.7% in `random` (seed 1, 184,320 L2 and 46,080 G-TLB set reads in 179,584 cycles), with no urgent cycle in any of them (MEASURE lines of `make test UNIT=dv/tb`). With the block idle this is about 69 macro reads per cycle. Idling needs a signal from dkt_ctx that an epoch has advanced since the snapshot. |
