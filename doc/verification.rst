@@ -757,11 +757,12 @@ responses at the end, and a request answered later than the response bound,
 counted without the cycles in which any core held a response back and grown
 by one walk time for every fence handshaken while the request was open.
 
-The figures come from ``make test UNIT=dv/tb TEST=fence_stall`` (seed 1) and
-``TEST=fence_stall_random`` (seeds 1 and 2). Run from the same build outside
-``make test``, fence_stall passed on seeds 2 and 3 with the same figures, and
-fence_stall_random passed on seed 3, where the fences with no response held
-took up to 20 cycles.
+The figures come from fence_stall (seed 1) and fence_stall_random (seeds 1
+and 2) on commit bdf2cc1, each run by hand from the binary of
+``make test UNIT=dv/tb`` with the arguments that make test gives it. On an
+earlier commit, fence_stall passed on seeds 2 and 3 with the same figures,
+and fence_stall_random passed on seed 3, where the fences with no response
+held took up to 20 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -780,22 +781,22 @@ took up to 20 cycles.
      - 4 cycles, 5 for the broadcast forms
    * - Fences of the random runs with no response held back between
        handshake and acceptance
-     - 554 and 454 fences, each valid and accepted within 18 and 17 cycles
+     - 516 and 500 fences, each valid and accepted within 19 and 17 cycles
    * - Handshake to response valid in the random runs, without the held
        cycles
-     - at most 18 cycles
+     - at most 19 cycles
    * - Longest request latency in the random runs, without the held cycles
-     - 2,625 and 3,723 cycles
+     - 2,994 and 3,723 cycles
 
 The block answered no fence while a translation response that was valid at
 its take-effect still waited, whether the fence covered that response or
 not. No fence of another VM was answered while a core held a response back
 (0 of 36 in fence_stall), also when that response was the held core's own
 fence answer. Such a fence became valid 4 cycles after the held response was
-accepted. In fence_stall_random, 2 and 32 fences answered more than 64
-cycles after handshake became valid right after another fence's response
-was accepted, which the response bound allows because it does not count the
-held cycles. In four passes the fencing core holds a covered translation
+accepted. In fence_stall_random, 28 and 12 fences became valid more than 64
+cycles after the last response held at their take-effect was accepted, and
+right after another fence's response was accepted, which the response bound
+allows because it does not count the held cycles. In four passes the fencing core holds a covered translation
 response until its fence's bound has passed, which goes beyond the
 interface's rule that a core keeps accepting translation responses while one
 of its own fences is outstanding. The fence was answered 4 or 5 cycles after

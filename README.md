@@ -213,7 +213,7 @@ figures on `MEASURE` lines.
 | Worst lookup latency under an address fence every cycle on the same banks | within the response bound (9,472) | 274 (1.48 lookups per cycle) | `fence_stream` |
 | Epoch wraps under lookup traffic on every core, with every response and fence in its bound | no hang | 4 VS wraps (and 1 G wrap on seed 2) in about 1,030 fences | `epoch_wrap` |
 | Local fence, handshake to response valid, block idle (x0 forms, hfence.gvma with an address, VA forms, broadcast forms) | within the response bound | 7, 9, 10, 8 to 11 cycles | `fence_stall` |
-| Fences answered while cores hold responses back for up to the response bound, every fence form | no answer while a covered response waits, no loss, no hang | none answered early, each answered 4 cycles (5 for broadcast forms) after the last held response is accepted | `fence_stall`, `fence_stall_random` (seeds 1, 2, 1100, 1104) |
+| Fences answered while cores hold responses back, up to the response bound in `fence_stall` and past it in `fence_stall_random`, every fence form | no answer while a covered response waits, no loss, no hang | none answered early. In `fence_stall` each was answered 4 cycles (5 for broadcast forms) after the last held response was accepted. `fence_stall_random` answered 812 and 824 fences on seeds 1 and 2, a fence waited for a covered held response 22 and 19 times, and a fence took up to 10,376 and 10,691 cycles from handshake to acceptance | `fence_stall` (seed 1), `fence_stall_random` (seeds 1, 2, 1100, 1104, 20038, 20081, 20109), figures on commit bdf2cc1 |
 | Context switches of core 0 through 162 contexts over 72 VMIDs while cores 1 to 7 fence every cycle, response latency of core 0 | within the response bound (9,664) | 301 to 305 (291 to 296 without fences), 0.99 fences per cycle | `context_evict_stream` (seeds 1 to 4) |
 | Random requests, 5% malformed PTEs, 1% AXI error responses | no mismatch, no hang | 200,000 requests, 73.7% translated, 1.05% of 83,930 read responses and 0.3% of PTE addresses with an error, no mismatch | `random` (seed 1) |
 | Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 73.5% translated, 1.2% of PTE addresses and 4.8% of 72,855 read responses with an error, no mismatch | `random` (seed 2) |
