@@ -248,9 +248,9 @@ testbenches, every `dv/tree` run and a `dv/tb` subset, merged). The figures by u
 ### Synthesis
 
 Measured by `make synth` at full size, 2.6 ns and the slow corner, before
-placement, printed by `scripts/synth_report`, on commit 87d546f, whose RTL
-is that of this README's commit (62 minutes on three CPUs). The figures by unit are in
-`doc/results.rst`.
+placement, printed by `scripts/synth_report`, on commit 87d546f (62 minutes
+on three CPUs). The RTL has changed since, as the Release section says. The
+figures by unit are in `doc/results.rst`.
 
 | Figure | Measured |
 |---|---|
@@ -262,8 +262,9 @@ is that of this README's commit (62 minutes on three CPUs). The figures by unit 
 
 ### Fence models
 
-Measured by `make model` on commit 87d546f, whose models and RTL are those of
-this README's commit.
+Measured by `make model` on commit 87d546f. The models have not changed
+since, and `make model` on commit 341c991 finished all four again without
+error and with the same state counts.
 
 | Figure | Measured |
 |---|---|
@@ -274,7 +275,8 @@ this README's commit.
 ### Gate-level check
 
 Measured by `make gate` at the reduced sizes, run whole on commit 0b5f885,
-whose RTL is that of this README's commit. The time and memory of each step
+whose RTL is that of 87d546f. The RTL has changed since, as the Release
+section says. The time and memory of each step
 are given in `doc/results.rst`. The netlist smoke leaves out the checks that
 read signals inside the block (`doc/verification.rst`).
 
