@@ -2161,7 +2161,7 @@ The table holds 36 rows, all enabled. Thirty were drawn by
 of them in control logic, and a fault for each from a fixed list of
 operators. M30 left the table because it does not build, and M31 was drawn
 in its place. M16, M17 and M19 are equivalent, proved by eqy, and the README
-gives the sizes of those proofs. In the ``bash .ci/run`` of commit 1e11668,
+gives the sizes of those proofs. In the ``bash .ci/run`` of commit cab3b43,
 ``make mutants`` killed 33 rows, proved M16 equivalent and waived M17 and
 M19.
 
