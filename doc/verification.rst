@@ -973,8 +973,11 @@ from the six known floor_park and floor_note_park runs.
 Each port monitor prints its longest translation ready wait, longest fence
 refusal, M and longest restart hold at the end of the run. The runs below
 were made with ``make test UNIT=dv/tb TEST=<name>`` and
-``make test UNIT=dv/tree TEST=<name>`` on every seed of the tests file, with
-JOBS=2.
+``make test UNIT=dv/tree TEST=<name>`` with JOBS=2, on the seeds that each
+row names. The second row and the four-instance row were run on commit
+bdf2cc1, fence_stall_random and bcast_stall by hand from the binary of make
+test with its arguments. The other rows come from runs made before commit
+bc85ec2, which first wrote the table.
 
 .. list-table::
    :header-rows: 1
@@ -987,10 +990,11 @@ JOBS=2.
        1, fence_fill_race 1 to 8
      - pass
      - ready wait at most 611 (reset 1, M 47), no hold
-   * - fence_random 1 to 3, fence_stall_random 1 and 2, epoch_wrap 1 and 2
+   * - fence_random 1, 2, 3 and 32, fence_stall_random 1 and 2, epoch_wrap 1
+       and 2
      - pass
-     - ready wait 1,083 to 1,845 (M 13 to 222), refusal at most 5, hold at
-       most 1,685
+     - ready wait 1,083 to 1,845 (M 13 to 222), refusal at most 6
+       (fence_random 32), hold at most 1,685
    * - context_evict_stream 1 to 4
      - pass
      - ready wait 15, refusal 7, 7, 1 and 1
@@ -1010,12 +1014,13 @@ JOBS=2.
      - 22 passes. With the fence handshaken 21 cycles after the offer of the
        walk's first, second or third read, the next read of the walk is
        offered in t+3 and the root read 38 cycles later.
-   * - tree_smoke 1 and 2, bcast_random 1, 2, 3 and 7, restart_limit 1,
+   * - tree_smoke 1 and 2, bcast_random 1, 2, 3, 7 and 32, restart_limit 1,
        bcast_backpressure 1 to 3, bcast_stall 1 and 2, tree_reset 1 and 2,
        bcast_flood 1, bcast_apply_room 1 and 2, bcast_walkers_busy 1
      - pass
-     - ready wait at most 2,065 (bcast_stall 1, M 24), hold on a link at
-       most 1,862
+     - ready wait at most 2,426 (bcast_random 32, M 62), 1,235 and 1,520 in
+       bcast_stall 1 and 2, hold on a link at most 1,862 (bcast_apply_room
+       1)
 
 Four-instance testbench
 -----------------------
@@ -2298,8 +2303,7 @@ Results
 
 The figures come from the ``make coverage`` of one ``bash .ci/run`` on a
 clean clone of commit 1e11668, 132 runs, all passing. The target reported
-them as met. The test lists and ``dv/coverage`` are the same on the commit of
-this document.
+them as met. The RTL and the test lists have changed since that commit.
 
 =========  ============  =======  ==========  =======
 Unit       Lines         Share    Branches    Share
