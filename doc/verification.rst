@@ -759,7 +759,7 @@ by one walk time for every fence handshaken while the request was open.
 
 The figures come from fence_stall (seed 1) and fence_stall_random (seeds 1
 and 2) on commit bdf2cc1, each run by hand from the binary of
-``make test UNIT=dv/tb`` with the arguments that make test gives it. On an
+``make test UNIT=dv/tb`` with the seed arguments of make test. On an
 earlier commit, fence_stall passed on seeds 2 and 3 with the same figures,
 and fence_stall_random passed on seed 3, where the fences with no response
 held took up to 20 cycles.
@@ -976,7 +976,7 @@ were made with ``make test UNIT=dv/tb TEST=<name>`` and
 ``make test UNIT=dv/tree TEST=<name>`` with JOBS=2, on the seeds that each
 row names. The second row and the four-instance row were run on commit
 bdf2cc1, fence_stall_random and bcast_stall by hand from the binary of make
-test with its arguments. The other rows come from runs made before commit
+test with its seed arguments. The other rows come from runs made before commit
 bc85ec2, which first wrote the table.
 
 .. list-table::
@@ -1378,7 +1378,7 @@ free, so this is not checked.
 
 The tests file runs ``bcast_stall`` on 38 seeds. The figures below come
 from seeds 1 and 2 on commit bdf2cc1, each run by hand from the binary of
-``make test UNIT=dv/tree`` with the arguments that make test gives it, and
+``make test UNIT=dv/tree`` with the seed arguments of make test, and
 both passed. On seeds 1 and 2, 31 and 24 answers from before a change were
 accepted after the handshake of the fence that covers it, and every fence
 open when the stalls ended was answered at most 488 and 486 cycles later.
