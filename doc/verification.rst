@@ -768,11 +768,12 @@ responses at the end, and a request answered later than the response bound,
 counted without the cycles in which any core held a response back and grown
 by one walk time for every fence handshaken while the request was open.
 
-The figures come from ``make test UNIT=dv/tb TEST=fence_stall`` (seed 1) and
-``TEST=fence_stall_random`` (seeds 1 and 2). Run from the same build outside
-``make test``, fence_stall passed on seeds 2 and 3 with the same figures, and
-fence_stall_random passed on seed 3, where the fences with no response held
-took up to 20 cycles.
+The figures come from fence_stall (seed 1) and fence_stall_random (seeds 1
+and 2) on commit bdf2cc1, each run by hand from the binary of
+``make test UNIT=dv/tb`` with the seed arguments of make test. On an
+earlier commit, fence_stall passed on seeds 2 and 3 with the same figures,
+and fence_stall_random passed on seed 3, where the fences with no response
+held took up to 20 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -791,22 +792,22 @@ took up to 20 cycles.
      - 4 cycles, 5 for the broadcast forms
    * - Fences of the random runs with no response held back between
        handshake and acceptance
-     - 554 and 454 fences, each valid and accepted within 18 and 17 cycles
+     - 516 and 500 fences, each valid and accepted within 19 and 17 cycles
    * - Handshake to response valid in the random runs, without the held
        cycles
-     - at most 18 cycles
+     - at most 19 cycles
    * - Longest request latency in the random runs, without the held cycles
-     - 2,625 and 3,723 cycles
+     - 2,994 and 3,723 cycles
 
 The block answered no fence while a translation response that was valid at
 its take-effect still waited, whether the fence covered that response or
 not. No fence of another VM was answered while a core held a response back
 (0 of 36 in fence_stall), also when that response was the held core's own
 fence answer. Such a fence became valid 4 cycles after the held response was
-accepted. In fence_stall_random, 2 and 32 fences answered more than 64
-cycles after handshake became valid right after another fence's response
-was accepted, which the response bound allows because it does not count the
-held cycles. In four passes the fencing core holds a covered translation
+accepted. In fence_stall_random, 28 and 12 fences became valid more than 64
+cycles after the last response held at their take-effect was accepted, and
+right after another fence's response was accepted, which the response bound
+allows because it does not count the held cycles. In four passes the fencing core holds a covered translation
 response until its fence's bound has passed, which goes beyond the
 interface's rule that a core keeps accepting translation responses while one
 of its own fences is outstanding. The fence was answered 4 or 5 cycles after
@@ -983,8 +984,11 @@ from the six known floor_park and floor_note_park runs.
 Each port monitor prints its longest translation ready wait, longest fence
 refusal, M and longest restart hold at the end of the run. The runs below
 were made with ``make test UNIT=dv/tb TEST=<name>`` and
-``make test UNIT=dv/tree TEST=<name>`` on every seed of the tests file, with
-JOBS=2.
+``make test UNIT=dv/tree TEST=<name>`` with JOBS=2, on the seeds that each
+row names. The second row and the four-instance row were run on commit
+bdf2cc1, fence_stall_random and bcast_stall by hand from the binary of make
+test with its seed arguments. The other rows come from runs made before commit
+bc85ec2, which first wrote the table.
 
 .. list-table::
    :header-rows: 1
@@ -997,10 +1001,11 @@ JOBS=2.
        1, fence_fill_race 1 to 8
      - pass
      - ready wait at most 611 (reset 1, M 47), no hold
-   * - fence_random 1 to 3, fence_stall_random 1 and 2, epoch_wrap 1 and 2
+   * - fence_random 1, 2, 3 and 32, fence_stall_random 1 and 2, epoch_wrap 1
+       and 2
      - pass
-     - ready wait 1,083 to 1,845 (M 13 to 222), refusal at most 5, hold at
-       most 1,685
+     - ready wait 1,083 to 1,845 (M 13 to 222), refusal at most 6
+       (fence_random 32), hold at most 1,685
    * - context_evict_stream 1 to 4
      - pass
      - ready wait 15, refusal 7, 7, 1 and 1
@@ -1020,12 +1025,13 @@ JOBS=2.
      - 22 passes. With the fence handshaken 21 cycles after the offer of the
        walk's first, second or third read, the next read of the walk is
        offered in t+3 and the root read 38 cycles later.
-   * - tree_smoke 1 and 2, bcast_random 1, 2, 3 and 7, restart_limit 1,
+   * - tree_smoke 1 and 2, bcast_random 1, 2, 3, 7 and 32, restart_limit 1,
        bcast_backpressure 1 to 3, bcast_stall 1 and 2, tree_reset 1 and 2,
        bcast_flood 1, bcast_apply_room 1 and 2, bcast_walkers_busy 1
      - pass
-     - ready wait at most 2,065 (bcast_stall 1, M 24), hold on a link at
-       most 1,862
+     - ready wait at most 2,426 (bcast_random 32, M 62), 1,235 and 1,520 in
+       bcast_stall 1 and 2, hold on a link at most 1,862 (bcast_apply_room
+       1)
 
 Four-instance testbench
 -----------------------
@@ -1381,21 +1387,22 @@ core's walk of the page had ended 20 cycles before, and were set up again on
 a new page, where they passed. The interface leaves the reads of a lookup
 free, so this is not checked.
 
-``bcast_stall`` passes on seeds 1 and 2 under ``make test UNIT=dv/tree
-TEST=bcast_stall`` and on seeds 3 and 4 with the same binary. On each seed
-28 to 107 answers from before a change were accepted after the handshake of
-the fence that covers it, and every fence open when the stalls ended was
-answered at most 482 to 684 cycles later. While every core of leaf 2 held
-ready low and the leaf broadcast fences of its own contexts, it raised the
-restart hold 179 to 793 cycles into the stall and kept it until its cores
-took responses again. The local fences of the other three instances then
-waited at their ports for up to 10,452 to 11,162 cycles, the length of the
-stall. The interface allows this, because a translation that fences have
-sent back twice keeps the hold raised until it is answered, and a
-translation behind a held response is not answered. With leaf 2 quiet no
-hold came from it, and the longest wait at a port was 859 to 1,016 cycles,
-under holds raised by the other instances. Every local fence that was
-handshaken was answered within 11 cycles.
+The tests file runs ``bcast_stall`` on 38 seeds. The figures below come
+from seeds 1 and 2 on commit bdf2cc1, each run by hand from the binary of
+``make test UNIT=dv/tree`` with the seed arguments of make test, and
+both passed. On seeds 1 and 2, 31 and 24 answers from before a change were
+accepted after the handshake of the fence that covers it, and every fence
+open when the stalls ended was answered at most 488 and 486 cycles later.
+While every core of leaf 2 held ready low and the leaf broadcast fences of
+its own contexts, it raised the restart hold 1,675 and 1,822 cycles into the
+stall and kept it until its cores took responses again. The local fences of
+the other three instances then waited at their ports for up to 9,560 and
+9,422 cycles, about the rest of the stall. The interface allows this,
+because a translation that fences have sent back twice keeps the hold
+raised until it is answered, and a translation behind a held response is not
+answered. With leaf 2 quiet no hold came from it, and the longest wait at a
+port was 945 and 896 cycles, under holds raised by the other instances.
+Every local fence that was handshaken was answered within 10 cycles.
 
 ``bcast_flit_delay`` and ``bcast_flit_time`` pass on seed 1 (``make test
 UNIT=dv/tree TEST='bcast_flit_*'``) in 34 and 8 seconds of simulator CPU
@@ -2198,7 +2205,7 @@ The table holds 36 rows, all enabled. Thirty were drawn by
 of them in control logic, and a fault for each from a fixed list of
 operators. M30 left the table because it does not build, and M31 was drawn
 in its place. M16, M17 and M19 are equivalent, proved by eqy, and the README
-gives the sizes of those proofs. In the ``bash .ci/run`` of commit 1e11668,
+gives the sizes of those proofs. In the ``bash .ci/run`` of commit cab3b43,
 ``make mutants`` killed 33 rows, proved M16 equivalent and waived M17 and
 M19.
 
@@ -2438,8 +2445,7 @@ Results
 
 The figures come from the ``make coverage`` of one ``bash .ci/run`` on a
 clean clone of commit 1e11668, 132 runs, all passing. The target reported
-them as met. The test lists and ``dv/coverage`` are the same on the commit of
-this document.
+them as met. The RTL and the test lists have changed since that commit.
 
 =========  ============  =======  ==========  =======
 Unit       Lines         Share    Branches    Share
