@@ -17,7 +17,7 @@ package tb_rules_pkg;
 
 `ifndef TB_NO_TAPS
   // levels tapped inside the block in the single-instance testbench
-  logic   restart_hold;
+  logic restart_hold;
   longint last_park;
   longint cycle;
 `endif
@@ -42,18 +42,18 @@ endpackage
 module tb_rules_monitor
   import dkt_pkg::*;
 #(
-  parameter int  NODE      = 0,
-  parameter bit  ADMISSION = 1'b0
+  parameter int NODE      = 0,
+  parameter bit ADMISSION = 1'b0
 ) (
-  input  logic   clk,
-  tb_dut_if      dut,
+  input  logic     clk,
+         tb_dut_if dut,
 `ifndef TB_NO_TAPS
-  input  logic   hold,
+  input  logic     hold,
 `endif
-  output logic   stall,
-  output int     fences,
-  output int     open_broadcasts,
-  output longint memory
+  output logic     stall,
+  output int       fences,
+  output int       open_broadcasts,
+  output longint   memory
 );
   longint cycle;
   bit first_cycle;
@@ -145,10 +145,10 @@ module tb_rules_monitor
     if (left) begin
       ready_reported[c] = 1'b1;
       tb_pkg::tb_log::error($sformatf(
-                    "instance %0d core %0d: ready low for a translation while the slice holds fewer than two translations that have no response yet",
-                    NODE,
-                    c
-                    ));
+                            "instance %0d core %0d: ready low for a translation while the slice holds fewer than two translations that have no response yet",
+                            NODE,
+                            c
+                            ));
       return;
     end
 
@@ -158,18 +158,18 @@ module tb_rules_monitor
     if (waited > bound) begin
       ready_reported[c] = 1'b1;
       tb_pkg::tb_log::error($sformatf(
-                    "instance %0d core %0d: ready for a translation still low %0d cycles after the handshake of the translation in the first stage, bound %0d (M %0d)",
-                    NODE,
-                    c,
-                    waited,
-                    bound,
-                    memory
-                    ));
+                            "instance %0d core %0d: ready for a translation still low %0d cycles after the handshake of the translation in the first stage, bound %0d (M %0d)",
+                            NODE,
+                            c,
+                            waited,
+                            bound,
+                            memory
+                            ));
     end
   endfunction
 
   function automatic void note_core(int c);
-    core_req_t req = dut.core_req[c];
+    core_req_t  req = dut.core_req[c];
     core_resp_t resp = dut.core_resp[c];
 
     if (dut.core_resp_valid[c]) begin
@@ -208,12 +208,12 @@ module tb_rules_monitor
 
     if (dut.axi_ar_valid && id_busy[id] && !(beat && dut.axi_r.id == id))
       tb_pkg::tb_log::error($sformatf(
-                    "instance %0d: read of id %0d offered (addr %h) while the beat of its read of cycle %0d is not accepted",
-                    NODE,
-                    id,
-                    dut.axi_ar.addr,
-                    read_issue[id]
-                    ));
+                            "instance %0d: read of id %0d offered (addr %h) while the beat of its read of cycle %0d is not accepted",
+                            NODE,
+                            id,
+                            dut.axi_ar.addr,
+                            read_issue[id]
+                            ));
 
     if (dut.axi_ar_valid && !ar_waiting[id] && !id_busy[id]) begin
       ar_waiting[id] = 1'b1;
@@ -234,7 +234,8 @@ module tb_rules_monitor
 
     // reads still waiting count with their age
     memory = memory_seen;
-    foreach (ar_waiting[i]) if (ar_waiting[i] && cycle - ar_first[i] > memory) memory = cycle - ar_first[i];
+    foreach (ar_waiting[i])
+    if (ar_waiting[i] && cycle - ar_first[i] > memory) memory = cycle - ar_first[i];
   endfunction
 
 `ifndef TB_NO_TAPS
@@ -256,10 +257,10 @@ module tb_rules_monitor
     if (refused_run > longest_refused_run) longest_refused_run = refused_run;
     if (refused_run == tb_rules_pkg::ADMISSION_WAIT + 1)
       tb_pkg::tb_log::error($sformatf(
-                    "instance %0d: core fences refused for %0d cycles with no fence granted, the restart hold low, no fence parked and every core accepting its responses",
-                    NODE,
-                    refused_run
-                    ));
+                            "instance %0d: core fences refused for %0d cycles with no fence granted, the restart hold low, no fence parked and every core accepting its responses",
+                            NODE,
+                            refused_run
+                            ));
   endfunction
 `else
   initial
@@ -287,8 +288,13 @@ module tb_rules_monitor
   end
 
   final
-    $display("[rules] instance %0d: longest translation ready wait %0d cycles, longest fence refusal %0d cycles, M %0d",
-             NODE, longest_ready_wait, longest_refused_run, memory);
+    $display(
+        "[rules] instance %0d: longest translation ready wait %0d cycles, longest fence refusal %0d cycles, M %0d",
+        NODE,
+        longest_ready_wait,
+        longest_refused_run,
+        memory
+    );
 endmodule
 
 // restart hold level against the response bound of the translation that raised it
@@ -345,7 +351,8 @@ module tb_rules_hold_check
     end
     if (high) begin
       length = cycle - rise - held_back;
-      bound = tb_rules_pkg::response_bound(memory) + LAG + tb_rules_pkg::walk_time(memory) * covering;
+      bound = tb_rules_pkg::response_bound(memory) + LAG +
+          tb_rules_pkg::walk_time(memory) * covering;
       covering += longint'(fences);
       if (stall) held_back++;
       if (length > longest) longest = length;
@@ -382,15 +389,15 @@ module tb_rules_link_monitor
   parameter int INSTANCE = 0,
   parameter int PORT     = -1
 ) (
-  input logic                   clk,
-  input logic                   rst_n,
-  input logic                   tx_valid,
-  input sdn_flit_t              tx_flit,
-  input logic [SDN_CLASSES-1:0] tx_credit,
-  input logic                   rx_valid,
-  input sdn_flit_t              rx_flit,
-  input logic [SDN_CLASSES-1:0] rx_credit,
-  output logic                  hold_level
+  input  logic                        clk,
+  input  logic                        rst_n,
+  input  logic                        tx_valid,
+  input  sdn_flit_t                   tx_flit,
+  input  logic      [SDN_CLASSES-1:0] tx_credit,
+  input  logic                        rx_valid,
+  input  sdn_flit_t                   rx_flit,
+  input  logic      [SDN_CLASSES-1:0] rx_credit,
+  output logic                        hold_level
 );
   string name;
 
@@ -422,11 +429,11 @@ module tb_rules_link_monitor
         cls = is_request_class(tx_flit.msg) ? SDN_CLASS_REQUEST : SDN_CLASS_RESPONSE;
         if (usable[cls] == 0)
           tb_pkg::tb_log::error($sformatf(
-                        "%s: %s flit sent without a credit counted two cycles before (msg %0d)",
-                        name,
-                        cls == SDN_CLASS_REQUEST ? "request-class" : "response-class",
-                        tx_flit.msg
-                        ));
+                                "%s: %s flit sent without a credit counted two cycles before (msg %0d)",
+                                name,
+                                cls == SDN_CLASS_REQUEST ? "request-class" : "response-class",
+                                tx_flit.msg
+                                ));
         else usable[cls]--;
         if (tx_flit.msg == SDN_MSG_HOLD) hold_level = tx_flit.hold;
       end
@@ -435,21 +442,23 @@ module tb_rules_link_monitor
 
       // a response-class credit in the cycle after the flit arrives, and only then
       if (response_arrived_q && !rx_credit[SDN_CLASS_RESPONSE])
-        tb_pkg::tb_log::error($sformatf(
-                              "%s: response-class credit not returned in the cycle after the flit arrived",
-                              name));
+        tb_pkg::tb_log::error(
+            $sformatf(
+            "%s: response-class credit not returned in the cycle after the flit arrived", name));
       if (!response_arrived_q && rx_credit[SDN_CLASS_RESPONSE])
         tb_pkg::tb_log::error($sformatf(
                               "%s: response-class credit returned with no response-class flit in the cycle before",
-                              name));
+                              name
+                              ));
       response_arrived_q = rx_valid && !is_request_class(rx_flit.msg);
 
       // a request-class credit after the flit has been in the buffer for a cycle at least
       if (rx_credit[SDN_CLASS_REQUEST]) begin
         if (request_held == 0)
           tb_pkg::tb_log::error($sformatf(
-                        "%s: request-class credit returned with no request-class flit received in an earlier cycle",
-                        name));
+                                "%s: request-class credit returned with no request-class flit received in an earlier cycle",
+                                name
+                                ));
         else request_held--;
       end
       if (rx_valid && is_request_class(rx_flit.msg)) request_held++;
@@ -465,27 +474,27 @@ module tb_rules_tree
 #(
   parameter int INSTANCES = 4
 ) (
-  input logic                   clk,
-  tb_dut_if                     dut_if       [INSTANCES],
-  input logic                   up_tx_valid  [INSTANCES],
-  input sdn_flit_t              up_tx_flit   [INSTANCES],
-  input logic [SDN_CLASSES-1:0] up_tx_credit [INSTANCES],
-  input logic                   up_rx_valid  [INSTANCES],
-  input sdn_flit_t              up_rx_flit   [INSTANCES],
-  input logic [SDN_CLASSES-1:0] up_rx_credit [INSTANCES],
-  input logic                   down_tx_valid [INSTANCES][NUM_CHILDREN],
-  input sdn_flit_t              down_tx_flit  [INSTANCES][NUM_CHILDREN],
-  input logic [SDN_CLASSES-1:0] down_tx_credit[INSTANCES][NUM_CHILDREN],
-  input logic                   down_rx_valid [INSTANCES][NUM_CHILDREN],
-  input sdn_flit_t              down_rx_flit  [INSTANCES][NUM_CHILDREN],
-  input logic [SDN_CLASSES-1:0] down_rx_credit[INSTANCES][NUM_CHILDREN]
+  input logic                        clk,
+        tb_dut_if                    dut_if        [INSTANCES],
+  input logic                        up_tx_valid   [INSTANCES],
+  input sdn_flit_t                   up_tx_flit    [INSTANCES],
+  input logic      [SDN_CLASSES-1:0] up_tx_credit  [INSTANCES],
+  input logic                        up_rx_valid   [INSTANCES],
+  input sdn_flit_t                   up_rx_flit    [INSTANCES],
+  input logic      [SDN_CLASSES-1:0] up_rx_credit  [INSTANCES],
+  input logic                        down_tx_valid [INSTANCES][NUM_CHILDREN],
+  input sdn_flit_t                   down_tx_flit  [INSTANCES][NUM_CHILDREN],
+  input logic      [SDN_CLASSES-1:0] down_tx_credit[INSTANCES][NUM_CHILDREN],
+  input logic                        down_rx_valid [INSTANCES][NUM_CHILDREN],
+  input sdn_flit_t                   down_rx_flit  [INSTANCES][NUM_CHILDREN],
+  input logic      [SDN_CLASSES-1:0] down_rx_credit[INSTANCES][NUM_CHILDREN]
 );
   logic   stall          [INSTANCES];
   int     fences         [INSTANCES];
   int     open_broadcasts[INSTANCES];
   longint memory         [INSTANCES];
   logic   up_hold        [INSTANCES];
-  logic   down_hold      [INSTANCES][NUM_CHILDREN];
+  logic   down_hold      [INSTANCES] [NUM_CHILDREN];
 
   logic   any_stall;
   int     all_fences;
@@ -771,7 +780,7 @@ module tb_rules_single
   import dkt_pkg::*;
 (
   input logic clk,
-  tb_dut_if   dut
+  tb_dut_if dut
 );
   logic   stall;
   int     fences;

@@ -64,12 +64,11 @@ class tb_meet_fence_read_test extends tb_fence_base;
 
   // a read formed in the cycle the fence takes effect is still offered one cycle later, so the
   // first read offered after that starts the walk again under its id
-  function void check_restart(string name, tb_item fence_item, int first_id,
-                              longint unsigned root, bit stalled);
+  function void check_restart(string name, tb_item fence_item, int first_id, longint unsigned root,
+                              bit stalled);
     longint effect = fence_item.accept_cycle + 2;
     int later = -1;
-    foreach (offer_cycle[i])
-    if (offer_cycle[i] > effect + 1 && later < 0) later = i;
+    foreach (offer_cycle[i]) if (offer_cycle[i] > effect + 1 && later < 0) later = i;
 
     if (stalled) begin
       if (offer_cycle.size() == 0 || accept_cycle[0] <= effect)
@@ -80,7 +79,8 @@ class tb_meet_fence_read_test extends tb_fence_base;
                       ));
     end
     if (later < 0) begin
-      tb_log::error($sformatf("%s: no read after the fence took effect in cycle %0d", name, effect));
+      tb_log::error($sformatf("%s: no read after the fence took effect in cycle %0d", name, effect
+                    ));
       return;
     end
     tb_log::info($sformatf(
@@ -114,8 +114,11 @@ class tb_meet_fence_read_test extends tb_fence_base;
     bit stalled = p < STALLED;
     int depth = stalled ? 1 : 1 + (p - STALLED) % 3;
     int offset = stalled ? p : offset_of((p - STALLED) / 3);
-    string name = stalled ? $sformatf("read stalled on AR, fence %0d cycles after its offer", offset) :
-        $sformatf("read %0d of the walk, fence %0d cycles after its offer", depth, offset);
+    string name = stalled ? $sformatf(
+        "read stalled on AR, fence %0d cycles after its offer", offset
+    ) : $sformatf(
+        "read %0d of the walk, fence %0d cycles after its offer", depth, offset
+    );
 
     quiet_memory(LATENCY);
     if (stalled) begin
@@ -178,16 +181,32 @@ class tb_meet_fill_set_test extends tb_fence_base;
     int pages = kind == 0 ? SMALL_PAGES : HUGE_PAGES;
     longint reads_start;
     for (int i = 0; i < pages; i++)
-      void'(send(first_core, request(space[r][kind], kind == 0 ? small_va[r][i] : huge_va[r][i], ACC_LOAD),
-                 $sformatf("%s fill %0d", name, i)));
+      void'(send(
+          first_core,
+          request(
+              space[r][kind], kind == 0 ? small_va[r][i] : huge_va[r][i], ACC_LOAD
+          ),
+          $sformatf(
+              "%s fill %0d", name, i)
+      ));
     drain({name, " fills"});
     reads_start = env.axi.reads;
     for (int i = 0; i < pages; i++)
-      void'(send(first_core + 1, request(space[r][kind], kind == 0 ? small_va[r][i] : huge_va[r][i], ACC_LOAD),
-                 $sformatf("%s lookup %0d", name, i)));
+      void'(send(
+          first_core + 1,
+          request(
+              space[r][kind], kind == 0 ? small_va[r][i] : huge_va[r][i], ACC_LOAD
+          ),
+          $sformatf(
+              "%s lookup %0d", name, i)
+      ));
     drain({name, " lookups"});
-    tb_log::info($sformatf("%s: %0d pages filled, %0d memory reads when another core looked them up",
-                           name, pages, env.axi.reads - reads_start));
+    tb_log::info($sformatf(
+                 "%s: %0d pages filled, %0d memory reads when another core looked them up",
+                 name,
+                 pages,
+                 env.axi.reads - reads_start
+                 ));
     if (env.axi.reads != reads_start)
       tb_log::error($sformatf(
                     "%s: %0d memory reads for %0d pages that the L2 should hold, so a fill took a live entry while an invalid or dead one was free",

@@ -49,7 +49,10 @@ module tb_top;
     .down_rx_credit_o (dut_if.down_rx_credit)
   );
 
-  tb_rules_single u_tb_rules (.clk(clk), .dut(dut_if));
+  tb_rules_single u_tb_rules (
+    .clk(clk),
+    .dut(dut_if)
+  );
 
   // handshakes at the ports
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
