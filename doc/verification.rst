@@ -1404,6 +1404,15 @@ answered. With leaf 2 quiet no hold came from it, and the longest wait at a
 port was 945 and 896 cycles, under holds raised by the other instances.
 Every local fence that was handshaken was answered within 10 cycles.
 
+The check of old answers at the origin counts from the second cycle after
+the fence's handshake, which is the take-effect of a fence that is not
+parked. A park is not shown at the ports, and the interface lets a parked
+fence take effect two cycles after its retry, so a park would make this
+check fail although the block is right. The test rules a park out only by
+its fence rate: seed 20270 of the sweep below issued 564 fences in 457,955
+cycles, one in about 800, where a park at the top level needs an epoch
+step every 12 cycles or less (see ``floor_park``).
+
 ``bcast_flit_delay`` and ``bcast_flit_time`` pass on seed 1 (``make test
 UNIT=dv/tree TEST='bcast_flit_*'``) in 34 and 8 seconds of simulator CPU
 time. In ``bcast_flit_delay`` 177 and 120 response flits passed earlier
