@@ -34,7 +34,8 @@ class tb_stall_fence;
 endclass
 
 // Samples every port one time unit before the env does, so a fence answer is seen before the
-// translations accepted in its cycle are checked, and steers the ready of toggling cores.
+// translations accepted in its cycle are checked, and steers the ready of toggling cores. No leaf
+// of these tests is global, so an ASID fence covers every translation of its ASID.
 class tb_stall_watch;
   tb_env env;
   bit toggle[NUM_CORES];
@@ -111,38 +112,6 @@ class tb_stall_watch;
   // one walk time of the response bound, granted for each fence handshaken while a request is open
   function longint walk_time();
     return 24 * (longint'(env.axi.response_bound()) + 8);
-  endfunction
-
-  function int size_shift(page_size_e size);
-    case (size)
-      SIZE_64K: return 16;
-      SIZE_2M:  return 21;
-      SIZE_1G:  return 30;
-      default:  return 12;
-    endcase
-  endfunction
-
-  // The fence covers the translation carried by the response, judged from the fence operands
-  // and the request context alone. No leaf of these tests is global, and a VS leaf is never
-  // smaller than the combined page, so an address inside the combined page is inside the leaf.
-  function bit covers(core_req_t fence_req, core_req_t req, core_resp_t resp);
-    int shift;
-    bit guest = fence_req.op == OP_HFENCE_VVMA || (fence_req.op == OP_SFENCE_VMA && fence_req.virt);
-    if (resp.status != RESP_OK) return 1'b0;
-
-    if (fence_req.op == OP_HFENCE_GVMA) begin
-      if (!req.virt || (req.satp.mode == MODE_BARE && req.hgatp.mode == MODE_BARE)) return 1'b0;
-      return fence_req.rs2_x0 || req.hgatp.id[VMID_W-1:0] == fence_req.rs2[VMID_W-1:0];
-    end
-
-    if (req.satp.mode == MODE_BARE || req.virt != guest) return 1'b0;
-    if (guest && req.hgatp.id[VMID_W-1:0] != fence_req.hgatp.id[VMID_W-1:0]) return 1'b0;
-    if (!fence_req.rs2_x0 && req.satp.id != fence_req.rs2) return 1'b0;
-    if (!fence_req.rs1_x0) begin
-      shift = size_shift(resp.size);
-      if ((fence_req.rs1 >> shift) != (req.rs1 >> shift)) return 1'b0;
-    end
-    return 1'b1;
   endfunction
 
   function tb_stall_fence find_open(tb_item item);
@@ -253,7 +222,7 @@ class tb_stall_watch;
       resp  = env.vif.core_resp[k];
       other = env.cores[k].outstanding[resp.id];
       if (other == null || other.req.op != OP_TRANSLATE) continue;
-      if (first_valid[k] <= fence.effect && covers(item.req, other.req, resp)) begin
+      if (first_valid[k] <= fence.effect && covers_response(item.req, other.req, resp, 1'b1)) begin
         tb_log::error($sformatf(
                       "core %0d %s handshaken in cycle %0d: answered in cycle %0d while core %0d still holds %s, valid since cycle %0d and covered by the fence: %s",
                       c,
@@ -311,8 +280,8 @@ class tb_stall_watch;
     if (fences[i].earlier[c] && fences[i].valid_cycle < 0) begin
       fences[i].earlier[c]   = 1'b0;
       fences[i].last_release = env.cycle;
-      if (item != null && covers(
-              fences[i].item.req, item.req, resp
+      if (item != null && covers_response(
+              fences[i].item.req, item.req, resp, 1'b1
           ) && first_valid[c] <= fences[i].effect)
         covered_waited++;
     end

@@ -595,7 +595,8 @@ module tb_rules_tree
   end
 endmodule
 
-// a fence answer against the covered responses that waited on a port since its take-effect
+// A fence answer against the covered responses that waited on a port since its take-effect. It
+// runs under tests that map global leaves, so an ASID fence is taken to cover nothing.
 module tb_rules_retire_check
   import dkt_pkg::*;
 (
@@ -640,41 +641,6 @@ module tb_rules_retire_check
     clear();
   end
 
-  function automatic int size_shift(page_size_e size);
-    case (size)
-      SIZE_64K:  return 16;
-      SIZE_2M:   return 21;
-      SIZE_1G:   return 30;
-      SIZE_512G: return 39;
-      default:   return 12;
-    endcase
-  endfunction
-
-  // Only what the fence's own scope names counts, so anything the response does not show is
-  // taken as outside it: faults, global leaves (ASID forms are never judged), VS leaves larger
-  // than the combined page, and VS-bare contexts under hfence.vvma and sfence.vma.
-  function automatic bit covers(core_req_t fence_req, core_req_t req, core_resp_t resp);
-    bit guest;
-    logic [XLEN-1:0] page_mask;
-    if (req.op != OP_TRANSLATE || resp.status != RESP_OK) return 1'b0;
-
-    // identity answers are never cached
-    if (req.satp.mode == MODE_BARE && (!req.virt || req.hgatp.mode == MODE_BARE)) return 1'b0;
-
-    // every combined translation of the VMID, whatever the address
-    if (fence_req.op == OP_HFENCE_GVMA)
-      return req.virt && (fence_req.rs2_x0 || req.hgatp.id[VMID_W-1:0] == fence_req.rs2[VMID_W-1:0]);
-
-    guest = fence_req.op == OP_HFENCE_VVMA || fence_req.virt;
-    if (!fence_req.rs2_x0 || req.virt != guest || req.satp.mode == MODE_BARE) return 1'b0;
-    if (guest && req.hgatp.id[VMID_W-1:0] != fence_req.hgatp.id[VMID_W-1:0]) return 1'b0;
-    if (fence_req.rs1_x0) return 1'b1;
-
-    // fenced page rs1[49:12] inside the combined page, so inside its VS leaf
-    page_mask = ((XLEN'(1) << 50) - 1) & ~((XLEN'(1) << size_shift(resp.size)) - 1);
-    return ((fence_req.rs1 ^ req.rs1) & page_mask) == '0;
-  endfunction
-
   // A response valid at the answer with its first valid cycle at or before the take-effect was
   // valid in every cycle between them. An answer before t+2 is judged at t+2 the other way round.
   function automatic void judge(fence_t fence);
@@ -684,7 +650,7 @@ module tb_rules_retire_check
     for (int k = 0; k < NUM_CORES; k++) begin
       core_resp_t resp = dut.core_resp[k];
       if (!dut.core_resp_valid[k] || first_valid[k] > limit || !open[k][resp.id]) continue;
-      if (!covers(fence.req, request[k][resp.id], resp)) continue;
+      if (!tb_pkg::covers_response(fence.req, request[k][resp.id], resp, 1'b0)) continue;
       reported++;
       tb_pkg::tb_log::error($sformatf(
                             "core %0d fence id %0d handshaken in cycle %0d: response valid in cycle %0d while core %0d still holds a covered translation response id %0d, handshaken in cycle %0d and valid since cycle %0d: %s",
@@ -729,8 +695,9 @@ module tb_rules_retire_check
     if (cycle == fences[i].handshake + 2)
       for (int k = 0; k < NUM_CORES; k++) begin
         core_resp_t resp = dut.core_resp[k];
-        if (dut.core_resp_valid[k] && !dut.core_resp_ready[k] && open[k][resp.id] && covers(
-                fences[i].req, request[k][resp.id], resp
+        if (dut.core_resp_valid[k] && !dut.core_resp_ready[k] && open[k][resp.id] &&
+            tb_pkg::covers_response(
+                fences[i].req, request[k][resp.id], resp, 1'b0
             ))
           held_at_effect++;
       end

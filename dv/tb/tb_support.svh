@@ -225,6 +225,42 @@ function automatic string describe_response(core_resp_t resp);
   );
 endfunction
 
+// Whether a fence covers the translation that a response carries, judged at the ports. The G bit
+// is not shown there, so an ASID fence covers a translation only when the caller knows that no
+// leaf is global. A VS leaf is never smaller than the combined page, so the fenced page is
+// compared over the combined page, and a larger VS leaf is left out.
+function automatic bit covers_response(core_req_t fence, core_req_t req, core_resp_t resp,
+                                       bit no_globals);
+  bit guest_fence;
+  int shift;
+  logic [XLEN-1:0] page_mask;
+  if (req.op != OP_TRANSLATE || resp.status != RESP_OK) return 1'b0;
+
+  // identity answers are never cached
+  if (req.satp.mode == MODE_BARE && (!req.virt || req.hgatp.mode == MODE_BARE)) return 1'b0;
+
+  // every guest translation of the vmid, whatever the address
+  if (fence.op == OP_HFENCE_GVMA)
+    return req.virt && (fence.rs2_x0 || req.hgatp.id[VMID_W-1:0] == fence.rs2[VMID_W-1:0]);
+
+  guest_fence = fence.op == OP_HFENCE_VVMA || fence.virt;
+  if (req.virt != guest_fence || req.satp.mode == MODE_BARE) return 1'b0;
+  if (guest_fence && req.hgatp.id[VMID_W-1:0] != fence.hgatp.id[VMID_W-1:0]) return 1'b0;
+  if (!fence.rs2_x0 && (!no_globals || req.satp.id != fence.rs2)) return 1'b0;
+  if (fence.rs1_x0) return 1'b1;
+
+  // fenced page rs1[49:12]
+  case (resp.size)
+    SIZE_64K:  shift = 16;
+    SIZE_2M:   shift = 21;
+    SIZE_1G:   shift = 30;
+    SIZE_512G: shift = 39;
+    default:   shift = 12;
+  endcase
+  page_mask = ((XLEN'(1) << 50) - 1) & ~((XLEN'(1) << shift) - 1);
+  return ((fence.rs1 ^ req.rs1) & page_mask) == '0;
+endfunction
+
 // counts from the monitors bound to unit ports
 class tb_probe;
   static longint l2_lookups[NUM_CORES];

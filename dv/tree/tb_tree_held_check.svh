@@ -65,50 +65,6 @@ class tb_tree_held_check;
     fences.delete();
   endfunction
 
-  function int size_shift(page_size_e size);
-    case (size)
-      SIZE_64K: return 16;
-      SIZE_2M:  return 21;
-      SIZE_1G:  return 30;
-      default:  return 12;
-    endcase
-  endfunction
-
-  // The fenced page lies in the combined page of the response, so it lies in the VS leaf, which
-  // is never smaller. A VS leaf larger than the combined page is not seen, and is left out.
-  function bit same_page(core_req_t fence, core_req_t req, core_resp_t resp, bit gpa_form);
-    int shift = size_shift(resp.size);
-    logic [XLEN-1:0] page = gpa_form ? fence.rs1 << 2 : fence.rs1;
-    return (page >> shift) == (req.rs1 >> shift);
-  endfunction
-
-  // Covered as the fence table of the interface states it, and nothing more: a fault, an
-  // identity answer, a translation the fence only escalates to, a VS-bare translation under a
-  // VS-stage fence and, unless no_globals is set, every translation under an ASID fence are left
-  // out.
-  function bit covers(core_req_t fence, core_req_t req, core_resp_t resp);
-    bit vs_bare = req.satp.mode == MODE_BARE;
-    bit g_bare = req.hgatp.mode == MODE_BARE;
-    logic [VMID_W-1:0] vmid = req.hgatp.id[VMID_W-1:0];
-    bit vs_fence;
-    if (req.op != OP_TRANSLATE || resp.status != RESP_OK) return 1'b0;
-
-    // every guest translation of the VMID, the VMID of a bare hgatp included
-    if (fence.op == OP_HFENCE_GVMA) begin
-      if (!req.virt || (vs_bare && g_bare)) return 1'b0;
-      if (!fence.rs2_x0 && fence.rs2[VMID_W-1:0] != vmid) return 1'b0;
-      if (!fence.rs1_x0 && vs_bare) return same_page(fence, req, resp, 1'b1);
-      return 1'b1;
-    end
-
-    vs_fence = fence.op == OP_HFENCE_VVMA || fence.virt;
-    if (req.virt != vs_fence || vs_bare) return 1'b0;
-    if (vs_fence && fence.hgatp.id[VMID_W-1:0] != vmid) return 1'b0;
-    if (!fence.rs2_x0 && (!no_globals || fence.rs2 != req.satp.id)) return 1'b0;
-    if (!fence.rs1_x0) return same_page(fence, req, resp, 1'b0);
-    return 1'b1;
-  endfunction
-
   // The origin's own apply takes effect at the close of its handshake cycle plus two, or later
   // when it is parked, so a response held from that cycle to the answer was held at it. An apply
   // elsewhere takes effect after the handshake and before the answer, in a cycle the ports do not
@@ -163,7 +119,7 @@ class tb_tree_held_check;
       core_resp_t resp = vifs[i].core_resp[c];
       if (!applies(fence, i) || !vifs[i].core_resp_valid[c] || !open[i][c][resp.id]) continue;
       if (first_valid[i][c] > window_end(fence, i)) continue;
-      if (!covers(fence.req, requests[i][c][resp.id], resp)) continue;
+      if (!covers_response(fence.req, requests[i][c][resp.id], resp, no_globals)) continue;
       violations++;
       tb_log::error($sformatf(
                     "held response: instance %0d core %0d %s fence id %0d handshaken in cycle %0d answered in cycle %0d while instance %0d core %0d holds covered translation id %0d valid since cycle %0d: %s",
@@ -204,7 +160,7 @@ class tb_tree_held_check;
       longint last = window_end(fence, node);
       if (fence.judged || !applies(fence, node) || first_valid[node][core] > last || cycle <= last)
         continue;
-      if (!covers(fence.req, req, resp)) continue;
+      if (!covers_response(fence.req, req, resp, no_globals)) continue;
       if (node == fence.origin) drained_origin++;
       else drained_remote++;
     end
