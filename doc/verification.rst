@@ -967,7 +967,10 @@ faults are never judged, and neither are VS-bare requests under hfence.vvma
 or sfence.vma. The second sentence of the rule, that no covered translation
 is accepted in or after the cycle in which the fence response is accepted,
 needs the table contents and is checked by the scoreboard with the model
-(see Fences in the model), not by this monitor.
+(see Fences in the model), not by this monitor. The fence_stall watch (see
+Held responses) and ``tb_tree_held_check`` call the same cover rule
+(``covers_response`` in ``tb_pkg``), and they also judge the ASID forms
+because their tests map no global leaf.
 
 The check was shown to fire on a copy of the RTL in which the fence drain of
 dkt_l1_resp ignores the held port response and the held second-stage hit.
