@@ -181,6 +181,7 @@ package tb_pkg;
   `include "tb_fence_stall_tests.svh"
   `include "tb_fence_held_tests.svh"
   `include "tb_walk_fill_tests.svh"
+  `include "tb_asid_fence_tests.svh"
   `include "tb_rules_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
@@ -375,6 +376,10 @@ package tb_pkg;
       end
       "walk_fill_kept": begin
         tb_walk_fill_kept_test test = new(env);
+        return test;
+      end
+      "asid_fence_scope": begin
+        tb_asid_fence_scope_test test = new(env);
         return test;
       end
       default: return create_rules_test(name, env);
