@@ -209,6 +209,22 @@ Tests
        interface leaves the number of reads of a request free. A lookup 200
        cycles after the response that reads no memory must be answered
        within 8 cycles of its handshake.
+   * - asid_fence_scope
+     - One 4K page is mapped at the same address in four VS tables of one
+       VMID (Sv48 over Sv48x4) and in four host tables (Sv48), each table
+       with its own ASID and final page, beside a global page and, for the
+       guest, the same page in a second VMID under the ASID of the first
+       table. After the pages are walked, one ASID's leaf is changed and an
+       sfence.vma with ``virt`` set, an hfence.vvma or an sfence.vma with
+       ``virt`` clear names that page and ASID, and a second fence of the
+       same form names the global page. Each table then looks both pages up
+       on a core whose L1 160 lookups of a filler space have emptied, after
+       a lookup of a third page has made its context current. The fenced
+       ASID must read its leaf. A lookup of another ASID, of the global page
+       or of the second VMID that walks again is counted on a MEASURE line
+       with its reads and cycles, because the interface lets a fence remove
+       translations outside its scope, and one that reads no memory must be
+       answered within 8 cycles of its handshake.
    * - l1_replace_virt
      - Four slices are filled with 64 host pages each, one walk at a time.
        The same addresses, mapped in a guest context to other pages and held
