@@ -2472,24 +2472,24 @@ Results
 ~~~~~~~
 
 The figures come from the ``make coverage`` of one ``bash .ci/run`` on a
-clean clone of commit 1e11668, 132 runs, all passing. The target reported
-them as met. The RTL and the test lists have changed since that commit.
+clean clone of commit a167a59 with an empty HOME, 178 runs, all passing. The
+target reported them as met and listed the four points below as missed.
 
 =========  ============  =======  ==========  =======
 Unit       Lines         Share    Branches    Share
 =========  ============  =======  ==========  =======
 ctx        174 of 174    100.0%   104 of 104  100.0%
-dkt_top    17 of 17      100.0%   11 of 12    91.7%
-l1         110 of 110    100.0%   140 of 140  100.0%
-l2         264 of 264    100.0%   115 of 116  99.1%
+dkt_top    32 of 32      100.0%   21 of 22    95.5%
+l1         113 of 113    100.0%   144 of 144  100.0%
+l2         264 of 264    100.0%   116 of 116  100.0%
 lib        66 of 66      100.0%   40 of 42    95.2%
 pte        13 of 13      100.0%   6 of 6      100.0%
 scrub      15 of 15      100.0%   14 of 14    100.0%
-sdn        115 of 115    100.0%   106 of 106  100.0%
+sdn        122 of 122    100.0%   110 of 110  100.0%
 walk       277 of 277    100.0%   96 of 96    100.0%
-wc         174 of 174    100.0%   113 of 114  99.1%
-wsched     70 of 70      100.0%   54 of 54    100.0%
-total      1295 of 1295  100.0%   799 of 804  99.4%
+wc         173 of 173    100.0%   111 of 112  99.1%
+wsched     66 of 66      100.0%   54 of 54    100.0%
+total      1315 of 1315  100.0%   816 of 820  99.5%
 =========  ============  =======  ==========  =======
 
 All four cover properties of the RTL (FourLaneMerge, QueueFullBackpressure,

@@ -235,14 +235,14 @@ of four instances two hops deep (root, two children, one grandchild).
 
 ### Coverage
 
-Measured by `make coverage` in `bash .ci/run` on commit cab3b43 (140 runs of the unit
+Measured by `make coverage` in `bash .ci/run` on commit a167a59, over 178 runs (the unit
 testbenches, every `dv/tree` run and a `dv/tb` subset, merged). The figures by unit are in
-`doc/verification.rst`.
+`doc/verification.rst`, which also shows why the four missed branch points cannot be reached.
 
 | Figure | Target | Measured |
 |---|---|---|
 | Line coverage of `rtl/` | at least 90% | 100.0% (1,315 of 1,315) |
-| Branch coverage of `rtl/` | at least 90% | 99.4% (815 of 820) |
+| Branch coverage of `rtl/` | at least 90% | 99.5% (816 of 820) |
 | Cover properties and test plan cover points | every one hit | every one hit |
 
 ### Synthesis
