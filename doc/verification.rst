@@ -854,13 +854,41 @@ response had become valid in the answer cycle itself. The watch now updates
 every port first, and both seeds are in the test list.
 
 After that fix the four tests below were run on new seeds outside
-``make test``, each with the plusargs of its test list and a build without
-coverage at ``-O2``, on the testbench of commit 42205ca. The sweep ran for
-about two hours beside other builds and was stopped there, short of the
-1,000 seeds of each stall test and the 200 of each random test that were
-planned.
+``make test``, each with the plusargs of its plain seed lines and a build
+without coverage at ``-O2``, in two sweeps. The first ran on the testbench
+of commit 42205ca for about two hours. The second ran on the testbench and
+RTL of commit 341c991 for about two and a half hours, beside layouts, a
+synthesis and a CI run, at 50 s a seed on an idle CPU and up to 360 s under
+that load. Both were stopped short of the 1,000 seeds of each stall test and
+the 200 of each random test that were planned. The held-response checks
+were later moved onto one shared cover rule, and nine runs of these tests
+printed the same lines before and after that change.
 
-.. list-table::
+.. list-table:: Second sweep, commit 341c991
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Test
+     - Seeds
+     - Result
+   * - dv/tb fence_stall_random
+     - 20151 to 20275
+     - all 125 passed
+   * - dv/tb fence_random
+     - 30030 to 30092
+     - all 63 passed
+   * - dv/tree bcast_stall
+     - 20270 to 20393
+     - all 124 passed
+   * - dv/tree bcast_random
+     - 30051 to 30112
+     - all 62 passed
+
+Over both sweeps fence_stall_random ran on 275 new seeds, bcast_stall on
+393 (and 24 more run by hand), fence_random on 92 and bcast_random on 112.
+Every failing seed is in the test list and passes.
+
+.. list-table:: First sweep, commit 42205ca
    :header-rows: 1
    :widths: 25 20 55
 
