@@ -262,15 +262,15 @@ figures by unit are in `doc/results.rst`.
 
 ### Fence models
 
-Measured by `make model` on commit 87d546f. The models have not changed
-since, and `make model` on commit 341c991 finished all four again without
-error and with the same state counts.
+Measured by `make model` on commit 341c991, whose models are those of this
+README's commit, in 451 s on eight CPUs shared with a layout and testbench
+runs.
 
 | Figure | Measured |
 |---|---|
 | Models | four, no error |
-| States of the largest model | 1,885,342 |
-| Longest model search | 49 seconds (`dkt_sdn_tree`, 1,015,130 states) |
+| States of the largest model | 1,885,342 (`dkt_fence_msgs`) |
+| Longest model search | 162 seconds (`dkt_sdn_tree`, 1,015,130 states) |
 
 ### Gate-level check
 
