@@ -173,14 +173,16 @@ report or report section.
 
 ### Times
 
-Wall times of `bash .ci/run` on clean clones with an empty HOME, measured on
-earlier commits with fewer tests. The conditions of each run are given in
-`doc/results.rst`. On commit cab3b43, with eight CPUs shared with a few
-testbench runs, `bash .ci/run` took 1,912 s (make test 1,138 s with 221 runs,
-make mutants 770 s, and make lint 103 s, make elab 79 s and make formal 77 s
-beside make test). Since then 32 runs of `bcast_stall` of about 60 to 90 s
-each joined the test list. The two-CPU time was not measured again. The
-table below is older.
+Wall times of `bash .ci/run` on clean clones with an empty HOME. On commit
+a167a59, whose tests and scripts are those of this README's commit but for
+the bytecode cache of the mutant proof, `bash .ci/run` passed in 2,619 s on
+eight CPUs that it shared with two layouts, a full-size synthesis and two
+testbench sweep runs (load average about 20): make test 1,533 s with 261
+passing runs and the six known floor runs, make mutants 1,079 s (33 killed,
+1 proved, 2 waived), and make lint 474 s, make elab 973 s and make formal
+93 s beside make test. The table below comes from older commits with fewer
+tests and the machine to itself, and the conditions of each run are given in
+`doc/results.rst`. The two-CPU time was not measured again.
 
 | Target | Eight CPUs | Two CPUs |
 |---|---|---|
