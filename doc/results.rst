@@ -444,7 +444,16 @@ run was fence_random seed 3 (324 s against its limit of 600 s). The mutant
 runs are led by the nine rows on ``dv/tb``, each of which builds the whole
 testbench at ``-O0``.
 
-The last run, on commit 1e11668, shared its eight CPUs with the layouts of
+The run on commit a167a59 shared its eight CPUs with two layouts (dkt_sdn
+and the small units), a full-size synthesis and two sweep runs, at a load
+average of about 20, and took 2,619 s: make test 1,533 s (261 passed, six
+known), make mutants 1,079 s, make lint 474 s, make elab 973 s and make
+formal 93 s beside make test, and make coverage 4 s. Its longest runs were
+bank_storm seed 2 (400 s) and fence_random seed 3 (398 s), against the limit
+of 600 s, and its longest build ``dv/tree`` (507 s). The times of this run
+say how CI behaves on a loaded machine, not on one to itself.
+
+An earlier run, on commit 1e11668, shared its eight CPUs with the layouts of
 dkt_sdn and dkt_l2_front and took 1,975 s: make test 1,036 s, make mutants
 940 s with the six rows placed by hand, make lint 123 s, make elab 76 s and
 make formal 103 s beside make test, and make coverage 2 s. fence_random seed 3
