@@ -11,13 +11,14 @@ Synthesis
 submodule alone, and times the netlist at 2.6 ns and the slow corner before
 placement. Only data pins are timed, because the reset still fans out
 unbuffered. ``scripts/synth_report`` prints the figures from the flow's
-reports. The last run, on commit 87d546f, took 62 minutes on three CPUs
-beside two layout runs, and gave the figures of the run on commit 62b5a86
-(49 minutes, a peak of 3.4 GB and 4.7 GB in its timing step), whose RTL is
-the same. Its RTL has the release read
-and the later fixes (the relookup hold, the eviction pause of the fence grant,
-the free-entry count of the walk scheduler, the walker without its bare walk
-and the FIFO without its flush port).
+reports. The last run, on commit 341c991, whose RTL is that of the README's
+commit, took 105 minutes on three CPUs beside layouts, a CI run and testbench
+sweeps. Its RTL has the release read and the later fixes (the relookup hold,
+the eviction pause of the fence grant, the free-entry count of the walk
+scheduler, the walker without its bare walk, the FIFO without its flush
+port, the shared first-set encoder of the walk scheduler merge and the
+shared alive flop of the G-TLB probe queue). An earlier run of older RTL
+peaked at 3.4 GB, and 4.7 GB in its timing step.
 
 Worst slack is given by the unit of the endpoint, among the 20,000 worst
 endpoints of the block.
@@ -36,52 +37,53 @@ endpoints of the block.
      - 0
      - +458.6 ps
    * - dkt_l2
-     - 460,245
-     - 73,752.4
+     - 460,271
+     - 73,767.2
      - 64
-     - above +501.5 ps
+     - above +510.4 ps
    * - dkt_ctx
      - 239,844
      - 29,902.3
      - 0
-     - above +501.5 ps
+     - above +510.4 ps
    * - dkt_walk
      - 139,441
      - 18,786.7
      - 0
-     - above +501.5 ps
+     - above +510.4 ps
    * - dkt_vswc
      - 115,659
      - 13,522.7
      - 0
-     - above +501.5 ps
+     - above +510.4 ps
    * - dkt_gtlb
-     - 61,015
-     - 10,239.8
+     - 61,066
+     - 10,235.7
      - 8
-     - above +501.5 ps
+     - above +510.4 ps
    * - dkt_sdn
      - 30,937
      - 4,223.2
      - 0
-     - above +501.5 ps
+     - above +510.4 ps
    * - dkt_wsched
-     - 29,646
-     - 3,711.6
+     - 29,505
+     - 3,699.5
      - 0
-     - above +501.5 ps
+     - above +510.4 ps
    * - dkt_sdn_relookup
-     - 2,034
-     - 275.8
+     - 2,032
+     - 278.6
      - 0
-     - above +501.5 ps
+     - above +510.4 ps
    * - dkt_scrub
      - 315
      - 41.1
      - 0
-     - above +501.5 ps
+     - above +510.4 ps
 
-The worst endpoints of that run are the ready outputs of the core request
+The block has 1,754,326 cells and 241,719.4 um2 with its 72 macros. The
+worst endpoints are the ready outputs of the core request
 ports (+371.7 ps to +432.7 ps). Their path is a port-to-port path from the
 tree straps through the fence hold and grant of dkt_sdn and the request skid
 of a slice, 618 ps between the 780 ps delays of the two ports. The straps are
@@ -89,7 +91,8 @@ static, so this path is timed only because the SDC gives every port the same
 delay. The worst flop endpoints are the miss slot registers of a slice
 (+458.6 ps).
 
-The run before it, on commit 081d8bd (kill copies of dkt_ctx, before the
+The run on commit 87d546f had 1,754,392 cells and the same worst slacks. The
+run before it, on commit 081d8bd (kill copies of dkt_ctx, before the
 release read), had 1,758,900 cells and +314.6 ps on the same port path, with
 its worst flop endpoint at +520.5 ps in the same miss slot registers.
 

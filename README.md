@@ -167,7 +167,7 @@ report or report section.
 | Check | What it needs |
 |---|---|
 | `make model` | rumur (installed from apt when the script runs as root) and gcc. Each model is stopped after five minutes, and every one finished within three (`doc/fence_models.rst`). |
-| `make synth` | `FLOW_HOME` set to the flow directory of OpenROAD-flow-scripts. The last full-size run took 62 minutes on three CPUs, and an earlier one peaked at 4.7 GB (`doc/results.rst`). |
+| `make synth` | `FLOW_HOME` set to the flow directory of OpenROAD-flow-scripts. The last full-size run took 105 minutes on three CPUs of a loaded machine, and an earlier one peaked at 4.7 GB (`doc/results.rst`). |
 | `make pnr` | `FLOW_HOME`. The block is laid out unit by unit, because about 40,000 cells is what routes on a machine of 24 GB, with `PNR_STREAMS` units (3 by default) at once. `scripts/pnr_report` prints each unit's figures and fails on a missing report or an unparsed line. Each unit's time and the run's are printed, and a whole run has not yet been made. |
 | `make gate` | `FLOW_HOME` for the synthesis of the reduced sizes and the ASAP7 cell models, Icarus Verilog 13 for the flop comparison and the reset check from X, and `/usr/bin/time` (Debian package time). Each smoke run is stopped after an hour, and the time and memory of each step are given in `doc/results.rst`. |
 
@@ -250,14 +250,14 @@ testbenches, every `dv/tree` run and a `dv/tb` subset, merged). The figures by u
 ### Synthesis
 
 Measured by `make synth` at full size, 2.6 ns and the slow corner, before
-placement, printed by `scripts/synth_report`, on commit 87d546f (62 minutes
-on three CPUs). The RTL has changed since, as the Release section says. The
-figures by unit are in `doc/results.rst`.
+placement, printed by `scripts/synth_report`, on commit 341c991, whose RTL
+is that of this README's commit (105 minutes on three CPUs shared with
+layouts and a CI run). The figures by unit are in `doc/results.rst`.
 
 | Figure | Measured |
 |---|---|
-| Cells of dkt_top, macros included | 1,754,392 |
-| Area of dkt_top, macros included | 241,717.9 um2 |
+| Cells of dkt_top, macros included | 1,754,326 |
+| Area of dkt_top, macros included | 241,719.4 um2 |
 | RAM macros (fakeram7_128x64) | 72 (64 in the L2 banks, 8 in the G-TLB) |
 | Worst setup slack | +371.7 ps (no failing endpoint), a port-to-port path from `strap_i` to `core_req_ready_o` |
 | Worst setup slack at a flop | +458.6 ps, in dkt_l1 |
@@ -301,33 +301,33 @@ extracted parasitics. Every unit listed has every net routed and no router
 DRC violation. Cells are standard cells without the physical-only cells. The
 hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk` for the run.
 
-Every unit was laid out with the RTL of commit 87d546f or with RTL that
-differs from this README's only in simulation-only assertions: dkt_gtlb and
-dkt_wsched on commit 326bbf7, whose RTL is that of this README's commit (3,959 s
-for both, two CPUs each), dkt_walk, dkt_l2_collect, dkt_l1_slice and
-dkt_l2_bank on commit 87d546f, the
-others on commits c1134fc, a489b9a, e5b8b8c and 1e11668, and dkt_l2_front on
-4f78157 with the configuration of the next commit, whose RTL is the same. In
-the RTL column, "this" marks a unit whose synthesized RTL is that of this
-README's commit, and "87d546f" a unit whose RTL has changed since its run.
-`doc/results.rst` gives the method and the history of each run.
+The RTL of every unit is that of this README's commit, apart from
+simulation-only assertions in some. Ten units were laid out on commit
+341c991, whose RTL and flow files are those of this README's commit: dkt_ctx
+alone on eight CPUs (4,929 s), then the other nine two at a time on three
+CPUs each (6,498 s for the run, dkt_sdn 6,129 s), beside a full-size
+synthesis, a CI run and testbench sweeps. They gave the same figures as
+their earlier runs. dkt_gtlb ran on commit 326bbf7, and dkt_walk,
+dkt_l2_collect, dkt_l1_slice and dkt_l2_bank on commit 87d546f, whose RTL of
+these units is the same. The Run column names the commit of each unit's
+figures, and `doc/results.rst` gives the method and the history of each run.
 
-| Unit | RTL | Cells | Setup WC, BC | Hold WC, BC | Hold margin | Result |
+| Unit | Run on | Cells | Setup WC, BC | Hold WC, BC | Hold margin | Result |
 |---|---|---|---|---|---|---|
-| dkt_sdn_relookup | this | 360 | +877.5, +935.8 ps | +16.6, +1.5 ps | 2 ps | pass |
-| dkt_scrub | this | 412 | +1,362.4, +1,578.3 ps | +22.4, +3.1 ps | 2 ps | pass |
-| dkt_wsched | this | 3,839 | +365.5, +685.7 ps | +9.7, +0.9 ps | 2 ps | pass |
-| dkt_l2_probe | this | 4,611 | +1,075.3, +1,433.6 ps | +8.7, +1.6 ps | 2 ps | pass |
-| dkt_vswc | this | 7,075 | +544.5, +1,132.0 ps | +13.2, +1.6 ps | 2 ps | pass |
-| dkt_l2_front | this | 7,881 | +235.4, +591.6 ps | +21.1, +9.2 ps | 10 ps | pass |
-| dkt_l2_huge | this | 8,226 | +918.5, +1,375.5 ps | +19.2, +1.2 ps | 2 ps | pass |
-| dkt_ctx | 87d546f | 64,503 | +40.7, +448.7 ps | +66.5, +5.7 ps | 10 ps | pass |
-| dkt_sdn | 87d546f | 37,317 | +195.0, +590.4 ps | +70.6, +7.0 ps | 10 ps | pass |
-| dkt_l2_collect | this | 13,639 | +155.9, +551.0 ps | +21.1, +10.3 ps | 10 ps | pass |
-| dkt_l1_slice | this | 20,957 | +372.7, +780.7 ps | +30.9, +0.2 ps | 2 ps | pass |
-| dkt_l2_bank (8 macros) | this | 25,521 | +244.9, +674.9 ps | +55.7, +1.7 ps | 2 ps | pass |
-| dkt_gtlb (8 macros) | this | 26,192 | +95.3, +572.0 ps | +51.7, +1.4 ps | 2 ps | pass |
-| dkt_walk | this | 29,227 | +847.3, +924.0 ps | +50.7, +7.8 ps | 10 ps | pass |
+| dkt_sdn_relookup | 341c991 | 360 | +877.5, +935.8 ps | +16.6, +1.5 ps | 2 ps | pass |
+| dkt_scrub | 341c991 | 412 | +1,362.4, +1,578.3 ps | +22.4, +3.1 ps | 2 ps | pass |
+| dkt_wsched | 341c991 | 3,839 | +365.5, +685.7 ps | +9.7, +0.9 ps | 2 ps | pass |
+| dkt_l2_probe | 341c991 | 4,611 | +1,075.3, +1,433.6 ps | +8.7, +1.6 ps | 2 ps | pass |
+| dkt_vswc | 341c991 | 7,075 | +544.5, +1,132.0 ps | +13.2, +1.6 ps | 2 ps | pass |
+| dkt_l2_front | 341c991 | 7,881 | +235.4, +591.6 ps | +21.1, +9.2 ps | 10 ps | pass |
+| dkt_l2_huge | 341c991 | 8,226 | +918.5, +1,375.5 ps | +19.2, +1.2 ps | 2 ps | pass |
+| dkt_ctx | 341c991 | 64,503 | +40.7, +448.7 ps | +66.5, +5.7 ps | 10 ps | pass |
+| dkt_sdn | 341c991 | 37,317 | +195.0, +590.4 ps | +70.6, +7.0 ps | 10 ps | pass |
+| dkt_l2_collect | 87d546f | 13,639 | +155.9, +551.0 ps | +21.1, +10.3 ps | 10 ps | pass |
+| dkt_l1_slice | 87d546f | 20,957 | +372.7, +780.7 ps | +30.9, +0.2 ps | 2 ps | pass |
+| dkt_l2_bank (8 macros) | 87d546f | 25,521 | +244.9, +674.9 ps | +55.7, +1.7 ps | 2 ps | pass |
+| dkt_gtlb (8 macros) | 326bbf7 | 26,192 | +95.3, +572.0 ps | +51.7, +1.4 ps | 2 ps | pass |
+| dkt_walk | 87d546f | 29,227 | +847.3, +924.0 ps | +50.7, +7.8 ps | 10 ps | pass |
 
 dkt_ctx missed hold at the fast corner by 3.3 ps on two endpoints with a
 margin of 2 ps, and passes with 10 ps. dkt_sdn missed by 1.4 ps on one
@@ -365,20 +365,21 @@ fails on any error that its pattern does not match.
 
 Release 1.0 has not been signed off. It is signed off on one commit once
 `bash .ci/run` and the four release checks pass there, every feature is
-built, and no known issue above is a data corruption or a hang. The RTL of
-commit 87d546f passed `make model`, `make synth`, `make pnr` and `make gate`.
-The RTL has since changed in names, one shared encoder and one shared alive
-flop, and gained simulation-only assertions, so the release checks must run
-again on the commit to be released.
+built, and no known issue above is a data corruption or a hang. The release
+checks are being run on commit 341c991, whose RTL, models and flow files are
+those of this README's commit. `make model`, `make synth` and the layout of
+ten units have passed there. The layouts of dkt_walk, dkt_l2_collect,
+dkt_l1_slice, dkt_l2_bank and dkt_gtlb and `make gate` have still to run on
+it.
 
 | Check | Passes when | Last result |
 |---|---|---|
-| `bash .ci/run` | every target passes on a clean clone with an empty HOME | passed on commit cab3b43 (see Times) |
-| `make model` | every model finishes without error within five minutes | no error on commit 87d546f |
-| `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 87d546f |
-| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | every unit passes with the RTL of commit 87d546f (see Layout), run unit by unit |
+| `bash .ci/run` | every target passes on a clean clone with an empty HOME | passed on commit a167a59 (see Times) |
+| `make model` | every model finishes without error within five minutes | no error on commit 341c991 |
+| `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 341c991 |
+| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | ten units pass on commit 341c991 and the other four on commits with the same RTL of those units (see Layout), run unit by unit |
 | `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 0b5f885, whose RTL is that of 87d546f. The netlist smoke runs without the fence admission and restart hold checks and the monitors bound into units, which need signals inside the block. |
-| Known issues | each is fixed, or is neither a data corruption nor a hang | open (see Known issues) |
+| Known issues | each is fixed, or is neither a data corruption nor a hang | none of the issues listed is a data corruption or a hang (see Known issues) |
 
 `make synth` fails on negative setup slack, as `make pnr` does, and on a
 missing or unparsed report.
