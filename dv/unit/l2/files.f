@@ -5,4 +5,5 @@ rtl/dkt_pkg.sv
 rtl/l2/dkt_l2_pkg.sv
 rtl/l2/dkt_l2_huge.sv
 dv/unit/l2/tb_l2.vlt
+dv/unit/common/tb_unit_pkg.sv
 dv/unit/l2/tb_l2.sv

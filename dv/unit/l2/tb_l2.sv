@@ -285,12 +285,7 @@ module tb_l2;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule
