@@ -857,7 +857,7 @@ After that fix the four tests below were run on new seeds outside
 ``make test``, each with the plusargs of its plain seed lines and a build
 without coverage at ``-O2``, in two sweeps. The first ran on the testbench
 of commit 42205ca for about two hours. The second ran on the testbench and
-RTL of commit 341c991 for about two and a half hours, beside layouts, a
+RTL of commit 341c991 for about three hours, beside layouts, a
 synthesis and a CI run, at 50 s a seed on an idle CPU and up to 360 s under
 that load. Both were stopped short of the 1,000 seeds of each stall test and
 the 200 of each random test that were planned. The held-response checks
@@ -872,20 +872,20 @@ printed the same lines before and after that change.
      - Seeds
      - Result
    * - dv/tb fence_stall_random
-     - 20151 to 20275
-     - all 125 passed
+     - 20151 to 20314
+     - all 164 passed
    * - dv/tb fence_random
-     - 30030 to 30092
-     - all 63 passed
+     - 30030 to 30112
+     - all 83 passed
    * - dv/tree bcast_stall
-     - 20270 to 20393
-     - all 124 passed
+     - 20270 to 20433
+     - all 164 passed
    * - dv/tree bcast_random
-     - 30051 to 30112
-     - all 62 passed
+     - 30051 to 30131
+     - all 81 passed
 
-Over both sweeps fence_stall_random ran on 275 new seeds, bcast_stall on
-393 (and 24 more run by hand), fence_random on 92 and bcast_random on 112.
+Over both sweeps fence_stall_random ran on 314 new seeds, bcast_stall on
+433 (and 24 more run by hand), fence_random on 112 and bcast_random on 131.
 Every failing seed is in the test list and passes.
 
 .. list-table:: First sweep, commit 42205ca

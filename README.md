@@ -358,7 +358,7 @@ fails on any error that its pattern does not match.
 | Scrubber never idles | dkt_scrub starts a sweep in the cycle after the last one ends (`rtl/scrub/dkt_scrub.sv`, lines 92 and 102), also when no epoch has moved since its snapshot, because it has no input that shows an advance. A sweep that is not urgent takes only RAM cycles that no lookup, fill or probe wants, so it adds no latency, but each set read reads every macro of its L2 bank (16) or of the G-TLB (8). With the block idle the scrubber reads a set in 128 of every 133 cycles of each array, and it took 90.9% of the L2 bank and G-TLB cycles in `smoke`, 89.1% in `l2_hit_latency` (whose hits still took 7 cycles), 95.0% in `fence_stall` (seed 1, mostly idle) and 25.7% in `random` (seed 1, 184,320 L2 and 46,080 G-TLB set reads in 179,584 cycles), with no urgent cycle in any of them (MEASURE lines of `make test UNIT=dv/tb`). With the block idle this is about 69 macro reads per cycle. Idling needs a signal from dkt_ctx that an epoch has advanced since the snapshot. |
 | Walk commit serves one walker at a time | dkt_walk_commit writes the fill log of one walker at a time (`rtl/walk/dkt_walk_commit.sv`, line 102). A walk of n log records (at most 5) commits in 3 + 2n cycles, so the commit takes at most one L2 fill every three cycles and, while it writes records, up to three walk-cache fills every two cycles. A walker stays busy until its commit ends, but its response does not wait for the commit. In `random` (seed 1) the commit was busy in 6.9% of cycles (2,098 commits, MEASURE lines of `make test UNIT=dv/tb`), a walker waited for it in 0.6% of cycles, 0.69 cycles on average and 55 at most. In `bank_storm` (seed 1), which has no figure above, it was busy in 19.1% of cycles (20,665 commits) and a walker waited 1.98 cycles on average and 107 at most. No measured figure above is limited by it. In `l2_hit_latency` and `walk_reads` (seed 1) no walker waited for it. |
 | Walk result not yet in the L2 after its response | A walk answers its requests before its fills are written. The walk commit offers a walk's L2 fill only after the walk-cache records of its fill log (`rtl/walk/dkt_walk_commit.sv`, line 158) and serves one walker at a time (line 102). A miss of the page before the fill is written finds no L2 entry, and because the walk scheduler attaches no miss to a walker whose result has been taken (`rtl/wsched/dkt_wsched.sv`, line 128), it starts a new walk, which reads only the leaf when earlier commits have warmed the walk caches. No fill is lost and no answer is wrong. In `walk_fill_kept` (seed 1, `make test UNIT=dv/tb`), a lookup from another core 0 or 2 cycles after the response of a lone walk walked again in 8 of 8 cases and none did from 4 cycles on. After a walk beside two merged walks of a neighbouring page it walked again in 16 of 20 cases at 0 to 16 cycles, in 5 of 12 at 20 to 28 cycles and in none from 32 cycles on. Most of these walks made one read and answered in 35 or 36 cycles, the slowest made two reads and took 43 cycles, and every lookup 200 cycles after the response hit in 7 cycles. Offering the L2 fill before the records, with the commit still taking 3 + 2n cycles, removed the lone-walk case and every repeated walk from 20 cycles on in a copy of the RTL. It was not made because the RTL is held for the release checks. |
-| Seed sweeps of the fence tests | After the fix of the held-response watch, `fence_stall_random` and `bcast_stall` were to run on 1,000 new seeds each and `fence_random` and `bcast_random` on 200 each, outside `make test`. Two sweeps reached 275, 393 (and 24 run by hand), 92 and 112 seeds, and every seed passed or is in the test list and passes (`doc/verification.rst`, Seed sweeps of the held-response tests). A seed takes about 50 s of an idle CPU at the full sizes, so the rest needs about 23 CPU hours. |
+| Seed sweeps of the fence tests | After the fix of the held-response watch, `fence_stall_random` and `bcast_stall` were to run on 1,000 new seeds each and `fence_random` and `bcast_random` on 200 each, outside `make test`. Two sweeps reached 314, 433 (and 24 run by hand), 112 and 131 seeds, and every seed passed or is in the test list and passes (`doc/verification.rst`, Seed sweeps of the held-response tests). A seed takes about 50 s of an idle CPU at the full sizes, so the rest needs about 22 CPU hours. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
 
 ## Release
