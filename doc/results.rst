@@ -396,8 +396,9 @@ detailed routing) beside testbench sweeps, and then dkt_sdn, dkt_l2_huge,
 dkt_l2_front, dkt_vswc, dkt_l2_probe, dkt_wsched, dkt_scrub and
 dkt_sdn_relookup two at a time with three cores each (6,498 s for the run:
 6,129 s, 1,582 s, 3,025 s, 711 s, 513 s, 667 s, 181 s and 173 s) beside a
-full-size synthesis and a CI run. Every one of them gave the figures of its
-run on older RTL. Before that, dkt_gtlb and dkt_wsched ran on commit 326bbf7, after
+full-size synthesis and a CI run, and then dkt_l2_collect and dkt_l1_slice
+(1,521 s and 1,670 s, three cores each) beside testbench sweeps. Every one of
+them gave the figures of its run on older RTL. Before that, dkt_gtlb and dkt_wsched ran on commit 326bbf7, after
 the encoder of the walk scheduler merge and the alive flop of the G-TLB probe
 queue changed (3,959 s and 1,241 s, two CPUs each, beside testbench runs).
 dkt_walk, dkt_l2_collect, dkt_l1_slice and dkt_l2_bank ran on commit 87d546f

@@ -302,14 +302,13 @@ DRC violation. Cells are standard cells without the physical-only cells. The
 hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk` for the run.
 
 The RTL of every unit is that of this README's commit, apart from
-simulation-only assertions in some. Ten units were laid out on commit
+simulation-only assertions in some. Twelve units were laid out on commit
 341c991, whose RTL and flow files are those of this README's commit: dkt_ctx
-alone on eight CPUs (4,929 s), then the other nine two at a time on three
-CPUs each (6,498 s for the run, dkt_sdn 6,129 s), beside a full-size
-synthesis, a CI run and testbench sweeps. They gave the same figures as
-their earlier runs. dkt_gtlb ran on commit 326bbf7, and dkt_walk,
-dkt_l2_collect, dkt_l1_slice and dkt_l2_bank on commit 87d546f, whose RTL of
-these units is the same. The Run column names the commit of each unit's
+alone on eight CPUs (4,929 s), then the other eleven two at a time on three
+CPUs each (dkt_sdn 6,129 s), beside a full-size synthesis, a CI run and
+testbench sweeps. They gave the same figures as their earlier runs. dkt_gtlb
+ran on commit 326bbf7, and dkt_walk and dkt_l2_bank on commit 87d546f, whose
+RTL of these units is the same. The Run column names the commit of each unit's
 figures, and `doc/results.rst` gives the method and the history of each run.
 
 | Unit | Run on | Cells | Setup WC, BC | Hold WC, BC | Hold margin | Result |
@@ -323,8 +322,8 @@ figures, and `doc/results.rst` gives the method and the history of each run.
 | dkt_l2_huge | 341c991 | 8,226 | +918.5, +1,375.5 ps | +19.2, +1.2 ps | 2 ps | pass |
 | dkt_ctx | 341c991 | 64,503 | +40.7, +448.7 ps | +66.5, +5.7 ps | 10 ps | pass |
 | dkt_sdn | 341c991 | 37,317 | +195.0, +590.4 ps | +70.6, +7.0 ps | 10 ps | pass |
-| dkt_l2_collect | 87d546f | 13,639 | +155.9, +551.0 ps | +21.1, +10.3 ps | 10 ps | pass |
-| dkt_l1_slice | 87d546f | 20,957 | +372.7, +780.7 ps | +30.9, +0.2 ps | 2 ps | pass |
+| dkt_l2_collect | 341c991 | 13,639 | +155.9, +551.0 ps | +21.1, +10.3 ps | 10 ps | pass |
+| dkt_l1_slice | 341c991 | 20,957 | +372.7, +780.7 ps | +30.9, +0.2 ps | 2 ps | pass |
 | dkt_l2_bank (8 macros) | 87d546f | 25,521 | +244.9, +674.9 ps | +55.7, +1.7 ps | 2 ps | pass |
 | dkt_gtlb (8 macros) | 326bbf7 | 26,192 | +95.3, +572.0 ps | +51.7, +1.4 ps | 2 ps | pass |
 | dkt_walk | 87d546f | 29,227 | +847.3, +924.0 ps | +50.7, +7.8 ps | 10 ps | pass |
@@ -368,16 +367,15 @@ Release 1.0 has not been signed off. It is signed off on one commit once
 built, and no known issue above is a data corruption or a hang. The release
 checks are being run on commit 341c991, whose RTL, models and flow files are
 those of this README's commit. `make model`, `make synth` and the layout of
-ten units have passed there. The layouts of dkt_walk, dkt_l2_collect,
-dkt_l1_slice, dkt_l2_bank and dkt_gtlb and `make gate` have still to run on
-it.
+twelve units have passed there. The layouts of dkt_walk, dkt_l2_bank and
+dkt_gtlb and `make gate` have still to run on it.
 
 | Check | Passes when | Last result |
 |---|---|---|
 | `bash .ci/run` | every target passes on a clean clone with an empty HOME | passed on commit a167a59 (see Times) |
 | `make model` | every model finishes without error within five minutes | no error on commit 341c991 |
 | `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 341c991 |
-| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | ten units pass on commit 341c991 and the other four on commits with the same RTL of those units (see Layout), run unit by unit |
+| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | twelve units pass on commit 341c991 and the other three on commits with the same RTL of those units (see Layout), run unit by unit |
 | `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 0b5f885, whose RTL is that of 87d546f. The netlist smoke runs without the fence admission and restart hold checks and the monitors bound into units, which need signals inside the block. |
 | Known issues | each is fixed, or is neither a data corruption nor a hang | none of the issues listed is a data corruption or a hang (see Known issues) |
 
