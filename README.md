@@ -302,9 +302,9 @@ DRC violation. Cells are standard cells without the physical-only cells. The
 hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk` for the run.
 
 The RTL of every unit is that of this README's commit, apart from
-simulation-only assertions in some. Twelve units were laid out on commit
+simulation-only assertions in some. Eleven units were laid out on commit
 341c991, whose RTL and flow files are those of this README's commit: dkt_ctx
-alone on eight CPUs (4,929 s), then the other eleven two at a time on three
+alone on eight CPUs (4,929 s), then the other ten two at a time on three
 CPUs each (dkt_sdn 6,129 s), beside a full-size synthesis, a CI run and
 testbench sweeps. They gave the same figures as their earlier runs. dkt_gtlb
 ran on commit 326bbf7, and dkt_walk and dkt_l2_bank on commit 87d546f, whose
@@ -367,7 +367,7 @@ Release 1.0 has not been signed off. It is signed off on one commit once
 built, and no known issue above is a data corruption or a hang. The release
 checks are being run on commit 341c991, whose RTL, models and flow files are
 those of this README's commit. `make model`, `make synth` and the layout of
-twelve units have passed there. The layouts of dkt_walk, dkt_l2_bank and
+eleven units have passed there. The layouts of dkt_walk, dkt_l2_bank and
 dkt_gtlb and `make gate` have still to run on it.
 
 | Check | Passes when | Last result |
@@ -375,7 +375,7 @@ dkt_gtlb and `make gate` have still to run on it.
 | `bash .ci/run` | every target passes on a clean clone with an empty HOME | passed on commit a167a59 (see Times) |
 | `make model` | every model finishes without error within five minutes | no error on commit 341c991 |
 | `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 341c991 |
-| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | twelve units pass on commit 341c991 and the other three on commits with the same RTL of those units (see Layout), run unit by unit |
+| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | eleven units pass on commit 341c991 and the other three on commits with the same RTL of those units (see Layout), run unit by unit |
 | `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 0b5f885, whose RTL is that of 87d546f. The netlist smoke runs without the fence admission and restart hold checks and the monitors bound into units, which need signals inside the block. |
 | Known issues | each is fixed, or is neither a data corruption nor a hang | none of the issues listed is a data corruption or a hang (see Known issues) |
 
