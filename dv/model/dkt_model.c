@@ -135,6 +135,8 @@ static struct {
   uint64_t read_words[MAX_READ_WORDS];
   int read_count;
   bool log_reads;
+  uint64_t *walk_order;
+  int walk_order_max;
   bool initialized;
 } model;
 
@@ -752,6 +754,7 @@ static void note_read(uint64_t addr) {
 static bool fetch(walk_t *w, uint64_t addr, uint64_t *pte) {
   w->refs++;
   *pte = mem_at(addr, w->version);
+  if (model.walk_order && w->refs <= model.walk_order_max) model.walk_order[w->refs - 1] = addr & ~7ull;
   if (model.log_reads) note_read(addr);
   if (w->trace)
     printf("  model: read %2d at %014llx gives %016llx%s\n", w->refs, (unsigned long long)addr,
@@ -972,6 +975,16 @@ static void translate(const dkt_request *req, uint32_t version, bool trace, dkt_
 
 void dkt_model_translate(const dkt_request *req, uint32_t version, dkt_response *resp) {
   translate(req, version, false, resp);
+}
+
+int dkt_model_walk_reads(const dkt_request *req, uint32_t version, uint64_t *addrs, int max) {
+  dkt_response resp;
+  model.walk_order = addrs;
+  model.walk_order_max = max;
+  translate(req, version, false, &resp);
+  model.walk_order = NULL;
+  model.walk_order_max = 0;
+  return resp.refs;
 }
 
 void dkt_model_explain(const dkt_request *req, uint32_t version) {

@@ -93,6 +93,9 @@ int dkt_model_read(uint64_t addr, uint64_t *data);
 void dkt_model_translate(const dkt_request *req, uint32_t version, dkt_response *resp);
 void dkt_model_explain(const dkt_request *req, uint32_t version);
 
+// addresses of the reads of a walk with no walk cache, in walk order, up to the first fault
+int dkt_model_walk_reads(const dkt_request *req, uint32_t version, uint64_t *addrs, int max);
+
 // fences, returns the number of table changes left uncovered
 int dkt_model_fence(const dkt_request *req);
 

@@ -165,6 +165,15 @@ void dkt_dpi_translate(const svBitVecVal *request, int version, svBitVecVal *res
   put(response, 152, 8, (uint64_t)resp.refs);
 }
 
+int dkt_dpi_walk_read(const svBitVecVal *request, int version, int index, long long *addr) {
+  dkt_request req;
+  uint64_t order[64];
+  unpack_request(request, &req);
+  int refs = dkt_model_walk_reads(&req, (uint32_t)version, order, 64);
+  *addr = index >= 0 && index < refs && index < 64 ? (long long)order[index] : -1;
+  return refs;
+}
+
 void dkt_dpi_explain(const svBitVecVal *request, int version) {
   dkt_request req;
   unpack_request(request, &req);

@@ -107,6 +107,12 @@ package tb_pkg;
     input int version,
     output response_bits_t response
   );
+  import "DPI-C" function int dkt_dpi_walk_read(
+    input request_bits_t request,
+    input int version,
+    input int index,
+    output longint addr
+  );
   import "DPI-C" function void dkt_dpi_explain(
     input request_bits_t request,
     input int version
