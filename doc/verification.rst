@@ -225,6 +225,27 @@ Tests
        with its reads and cycles, because the interface lets a fence remove
        translations outside its scope, and one that reads no memory must be
        answered within 8 cycles of its handshake.
+   * - walk_fault_reads
+     - Every entry that a cold 4K walk reads, in each nested mode pair, in
+       host Sv39 and Sv48 and in VS-bare guests over Sv39x4 and Sv48x4, is
+       made malformed (V clear, W without R, a reserved bit or PBMT 3) or
+       answers SLVERR or DECERR, each in a space of its own. A load must get
+       the model's fault, and a store on another core then walks again. Both
+       walks must read exactly the entries of the model's walk, in its order,
+       up to the faulting one. An entry read more than once in a walk (a
+       G-stage pointer shared by the VS tables) is faulted where it is first
+       read, so 15 of the 24 reads of Sv48 over Sv48x4 are covered.
+   * - walk_fault_order
+     - Two faults in one cold walk for each nested mode pair, where the one
+       earlier in walk order must be answered: a VS-stage permission fault
+       over an invalid final G leaf, an erring final G leaf, a final address
+       beyond the x4 range or a failing G-stage permission, a G-stage
+       permission fault on the implicit read of the VS leaf table over a
+       read-only VS leaf, a G leaf without U behind an invalid VS root entry,
+       and a DECERR on a final G pointer over a G leaf without R. Each walk
+       must read exactly the entries of the model's walk up to the reported
+       fault, and a structural fault must be walked again by the next
+       request.
    * - l1_replace_virt
      - Four slices are filled with 64 host pages each, one walk at a time.
        The same addresses, mapped in a guest context to other pages and held

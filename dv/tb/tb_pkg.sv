@@ -189,6 +189,7 @@ package tb_pkg;
   `include "tb_walk_fill_tests.svh"
   `include "tb_asid_fence_tests.svh"
   `include "tb_rules_tests.svh"
+  `include "tb_walk_fault_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -378,6 +379,14 @@ package tb_pkg;
       end
       "fence_held": begin
         tb_fence_held_test test = new(env);
+        return test;
+      end
+      "walk_fault_reads": begin
+        tb_walk_fault_reads_test test = new(env);
+        return test;
+      end
+      "walk_fault_order": begin
+        tb_walk_fault_order_test test = new(env);
         return test;
       end
       "walk_fill_kept": begin
