@@ -68,8 +68,10 @@ CI
 every landing (lint, elab, test, formal, mutants, coverage). Lint, elab and
 formal are short and run beside make test. Coverage and mutants both take what
 make test leaves behind, so they follow it, and coverage runs beside mutants.
-It stops with a failure when Verilator, slang, Yosys or SymbiYosys is not on
-PATH, because those are not installed from apt.
+It stops with a failure before the first check when Verilator 5.052 or later,
+slang, Yosys with read_slang, SymbiYosys, the Yices and ABC solvers or eqy is
+not on PATH. These are not installed from apt, whose Verilator and Yosys are
+older than the testbenches and the elab target need.
 
 Release checks
 --------------

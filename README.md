@@ -119,17 +119,18 @@ What is not yet done or not yet measured is listed under known issues below.
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-eqy for the mutant rows proved equivalent, rumur for the models,
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys
+with Yices and ABC, eqy for the mutant rows proved equivalent, rumur for the models,
 OpenROAD-flow-scripts for synthesis and layout, and Icarus Verilog 13 for
 the flop comparison and the reset check of the netlist.
 
 Every landing passes `bash .ci/run`, which runs `make lint`, `make elab`,
 `make test`, `make formal`, `make mutants` and `make coverage` on a clean
-clone. It needs Verilator, slang, Yosys, SymbiYosys and eqy on PATH and
-installs the other packages it uses from apt. It checks the first four
-before it starts, and a missing eqy fails the row of `make mutants` that it
-proves. `make model`, `make synth`, `make pnr`
+clone. It installs make, g++, ccache, python3 and perl from apt where they
+are missing. Verilator (5.052 or later), slang, Yosys with read_slang,
+SymbiYosys with Yices and ABC, and eqy must be on PATH, and a missing one
+stops the run before the first target with a line that names it.
+`make model`, `make synth`, `make pnr`
 and `make gate` run only for a release. `doc/flow.rst` describes how the
 builds share their jobs and how coverage and mutants reuse the runs of make
 test.
