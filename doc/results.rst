@@ -311,17 +311,18 @@ Results
 ~~~~~~~
 
 The README figures come from one whole run of ``make gate`` on commit
-0b5f885, with ``JOBS=2`` on a machine of eight CPUs shared with other builds
-and simulations, at a load average of 25 to 30 during the netlist build. The
-netlist has 317,798 cells (53,801.9 um2, 40 macros) and instantiates two
-sequential cells, DFFHQx4 (24,535) and DFFASRHQNx1 (11,849), and both have a
-model of the block's own. The smoke on the netlist gives the figures of the
-RTL (12 responses, 1,001 cycles, 98 memory reads). It runs without the checks
-that need signals inside the block, and prints that the fence admission and
+341c991, with ``JOBS=2`` on a machine of eight CPUs shared with two layouts
+and other builds and simulations, at a load average of about 10. The netlist
+has 318,998 cells (53,911.3 um2, 40 macros) and instantiates two sequential
+cells, DFFHQx4 (24,535) and DFFASRHQNx1 (11,848), and both have a model of the
+block's own. The smoke on the netlist gives the figures of the RTL (12
+responses, 1,001 cycles, 98 memory reads). It runs without the checks that
+need signals inside the block, and prints that the fence admission and
 restart hold checks are off (``doc/verification.rst``). The time and the
 largest process of each step, as ``scripts/gate`` prints them, are listed
-below. Earlier runs passed on commit 30c80b3, whose RTL is the same, and on
-commit 7900680 before the last RTL changes, with 318,868 cells.
+below. Earlier runs passed on commit 0b5f885 with 317,798 cells, on commit
+30c80b3, whose RTL is that of 0b5f885, and on commit 7900680 with 318,868
+cells.
 
 .. list-table::
    :header-rows: 1
@@ -330,26 +331,26 @@ commit 7900680 before the last RTL changes, with 318,868 cells.
      - Wall time
      - Largest process
    * - Comparison of the 9 flop models with the PDK's (Icarus)
-     - 90 s
+     - 98 s
      - 0.01 GB
    * - ``dv/tb`` build at the reduced sizes on the RTL
-     - 196 s
+     - 113 s
      - 0.32 GB
    * - Smoke on the RTL
      - 0 s
      - 0.02 GB
    * - Synthesis of the reduced sizes
-     - 454 s
+     - 364 s
      - 1.06 GB
    * - ``dv/tb`` build on the netlist, 18 blocks
-     - 2,305 s
+     - 516 s
      - 1.00 GB
    * - Smoke on the netlist
-     - 7 s
+     - 3 s
      - 0.04 GB
    * - Reset check (Icarus build and run)
-     - 159 s
-     - 3.48 GB
+     - 61 s
+     - 3.49 GB
 
 The routed netlist of a unit has not been simulated, and whether it could be
 was not tried.

@@ -277,18 +277,18 @@ runs.
 
 ### Gate-level check
 
-Measured by `make gate` at the reduced sizes, run whole on commit 0b5f885,
-whose RTL is that of 87d546f. The RTL has changed since, as the Release
-section says. The time and memory of each step
-are given in `doc/results.rst`. The netlist smoke leaves out the checks that
-read signals inside the block (`doc/verification.rst`).
+Measured by `make gate` at the reduced sizes, run whole on commit 341c991,
+whose RTL and flow files are those of the release (see Release). The
+top-level testbench has gained tests and checks since. The time and memory of each step are given in
+`doc/results.rst`. The netlist smoke leaves out the checks that read signals
+inside the block (`doc/verification.rst`).
 
 | Figure | Measured |
 |---|---|
-| Cells of the reduced dkt_top, macros included | 317,798 |
-| Area of the reduced dkt_top, macros included | 53,801.9 um2 |
+| Cells of the reduced dkt_top, macros included | 318,998 |
+| Area of the reduced dkt_top, macros included | 53,911.3 um2 |
 | RAM macros (fakeram7_128x64) | 40 (32 in the L2 banks, 8 in the G-TLB) |
-| Flops of the netlist | 24,535 DFFHQx4 and 11,849 DFFASRHQNx1, each with a model in `dv/gate/seq_cells.sv` |
+| Flops of the netlist | 24,535 DFFHQx4 and 11,848 DFFASRHQNx1, each with a model in `dv/gate/seq_cells.sv` |
 | Flop models against the PDK's models (Icarus) | 9 models, 100,000 cycles each, no difference |
 | `dv/tb` smoke on the RTL at the reduced sizes | passes (12 responses, 1,001 cycles, 98 memory reads) |
 | `dv/tb` smoke on the synthesized netlist | passes (12 responses, 1,001 cycles, 98 memory reads) |
