@@ -18,4 +18,5 @@ dkt_assert.svh ../../rtl/lib/dkt_assert.svh
 dkt_all_done.sv ../../rtl/lib/dkt_all_done.sv
 dkt_any_match.sv ../../rtl/lib/dkt_any_match.sv
 dkt_age_matrix.sv ../../rtl/lib/dkt_age_matrix.sv
+dkt_formal_start.svh
 dkt_age_matrix_formal.sv

@@ -78,14 +78,7 @@ module dkt_age_matrix_formal #(
   assert property (@(posedge clk_i) !rst_ni || !expected_found || index == expected_index);
 
 `ifdef FORMAL
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  StartInReset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
+  `include "dkt_formal_start.svh"
 `endif
 
 endmodule

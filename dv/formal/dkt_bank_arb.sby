@@ -14,4 +14,5 @@ prep -top dkt_bank_arb_formal
 [files]
 dkt_assert.svh ../../rtl/lib/dkt_assert.svh
 dkt_bank_arb.sv ../../rtl/lib/dkt_bank_arb.sv
+dkt_formal_start.svh
 dkt_bank_arb_formal.sv

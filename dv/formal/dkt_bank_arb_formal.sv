@@ -72,14 +72,7 @@ module dkt_bank_arb_formal #(
   assume property (@(posedge clk_i) !rst_ni || !lookup_valid_i || lookup_pending_i);
 
 `ifdef FORMAL
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  StartInReset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
+  `include "dkt_formal_start.svh"
 `endif
 
 endmodule

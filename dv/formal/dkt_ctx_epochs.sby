@@ -19,4 +19,5 @@ dkt_pkg.sv ../../rtl/dkt_pkg.sv
 dkt_prefix_or.sv ../../rtl/lib/dkt_prefix_or.sv
 dkt_any_match.sv ../../rtl/lib/dkt_any_match.sv
 dkt_ctx_epochs.sv ../../rtl/ctx/dkt_ctx_epochs.sv
+dkt_formal_start.svh
 dkt_ctx_epochs_formal.sv

@@ -135,15 +135,6 @@ module dkt_ctx_epochs_formal #(
   assert property (@(posedge clk_i) !rst_ni || !held_q || stale || u_epochs.used_q[watch_q]);
 
 `ifdef FORMAL
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  StartInReset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
-
   FullWindowWithLive :
   cover property (@(posedge clk_i) rst_ni && held_q && !stale
                   && current + EPOCH_BITS'(1) == u_epochs.floor_q[watch_q]);
@@ -152,6 +143,8 @@ module dkt_ctx_epochs_formal #(
   FloorRaisedUnderLive :
   cover property (@(posedge clk_i) rst_ni && held_q && sweep_done
                   && u_epochs.snapshot_q[watch_q] != u_epochs.floor_q[watch_q]);
+
+  `include "dkt_formal_start.svh"
 `endif
 
 endmodule

@@ -16,4 +16,5 @@ prep -top dkt_fifo_formal
 [files]
 dkt_assert.svh ../../rtl/lib/dkt_assert.svh
 dkt_fifo.sv ../../rtl/lib/dkt_fifo.sv
+dkt_formal_start.svh
 dkt_fifo_formal.sv

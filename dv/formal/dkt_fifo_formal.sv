@@ -88,14 +88,7 @@ module dkt_fifo_formal #(
   assert property (@(posedge clk_i) !rst_ni || !pop || model_count_q != '0);
 
 `ifdef FORMAL
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  StartInReset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
+  `include "dkt_formal_start.svh"
 `endif
 
 endmodule

@@ -19,4 +19,5 @@ dkt_prefix_or.sv ../../rtl/lib/dkt_prefix_or.sv
 dkt_any_match.sv ../../rtl/lib/dkt_any_match.sv
 dkt_find_first.sv ../../rtl/lib/dkt_find_first.sv
 dkt_rr_arb.sv ../../rtl/lib/dkt_rr_arb.sv
+dkt_formal_start.svh
 dkt_rr_arb_formal.sv

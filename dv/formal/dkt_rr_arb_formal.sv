@@ -65,14 +65,7 @@ module dkt_rr_arb_formal #(
   assert property (@(posedge clk_i) !rst_ni || waits_bounded == '1);
 
 `ifdef FORMAL
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  StartInReset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
+  `include "dkt_formal_start.svh"
 `endif
 
 endmodule

@@ -21,4 +21,5 @@ dkt_pkg.sv ../../rtl/dkt_pkg.sv
 dkt_fifo.sv ../../rtl/lib/dkt_fifo.sv
 dkt_sdn_link_tx.sv ../../rtl/sdn/dkt_sdn_link_tx.sv
 dkt_sdn_link_rx.sv ../../rtl/sdn/dkt_sdn_link_rx.sv
+dkt_formal_start.svh
 dkt_sdn_link_formal.sv

@@ -266,16 +266,14 @@ module dkt_sdn_link_formal
   ));
 
 `ifdef FORMAL
-  logic started_q = 1'b0;
+  `include "dkt_formal_start.svh"
+
   logic enable_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-    enable_q  <= enable_i;
+    enable_q <= enable_i;
   end
 
-  StartInReset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
   StrapStable :
   assume property (@(posedge clk_i) !started_q || !rst_ni || enable_i == enable_q);
 `endif

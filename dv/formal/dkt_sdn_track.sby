@@ -19,4 +19,5 @@ dkt_assert.svh ../../rtl/lib/dkt_assert.svh
 dkt_pkg.sv ../../rtl/dkt_pkg.sv
 dkt_all_done.sv ../../rtl/lib/dkt_all_done.sv
 dkt_sdn_track.sv ../../rtl/sdn/dkt_sdn_track.sv
+dkt_formal_start.svh
 dkt_sdn_track_formal.sv

@@ -290,18 +290,16 @@ module dkt_sdn_track_formal
   end
 
 `ifdef FORMAL
-  logic started_q = 1'b0;
+  `include "dkt_formal_start.svh"
+
   logic root_q = 1'b0;
   logic [NUM_CHILDREN-1:0] present_q = '0;
 
   always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
     root_q    <= root_i;
     present_q <= child_present_i;
   end
 
-  StartInReset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
   StrapStable :
   assume property (@(posedge clk_i) !started_q || !rst_ni ||
                    (root_i == root_q && child_present_i == present_q));

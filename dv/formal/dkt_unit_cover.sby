@@ -32,6 +32,7 @@ dkt_wsched_merge.sv ../../rtl/wsched/dkt_wsched_merge.sv
 dkt_wsched.sv ../../rtl/wsched/dkt_wsched.sv
 dkt_walk_issue.sv ../../rtl/walk/dkt_walk_issue.sv
 dkt_ctx_epochs.sv ../../rtl/ctx/dkt_ctx_epochs.sv
+dkt_formal_start.svh
 dkt_wsched_formal.sv
 dkt_walk_issue_formal.sv
 dkt_ctx_epochs_formal.sv

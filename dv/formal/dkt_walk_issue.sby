@@ -22,4 +22,5 @@ dkt_any_match.sv ../../rtl/lib/dkt_any_match.sv
 dkt_find_first.sv ../../rtl/lib/dkt_find_first.sv
 dkt_rr_arb.sv ../../rtl/lib/dkt_rr_arb.sv
 dkt_walk_issue.sv ../../rtl/walk/dkt_walk_issue.sv
+dkt_formal_start.svh
 dkt_walk_issue_formal.sv

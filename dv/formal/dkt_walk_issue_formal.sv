@@ -101,15 +101,6 @@ module dkt_walk_issue_formal #(
   assert property (@(posedge clk_i) !rst_ni || (answered & ~wait_q) == '0);
 
 `ifdef FORMAL
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  StartInReset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
-
   ThreeOpen :
   cover property (@(posedge clk_i) rst_ni && $countones(open_q) == 3);
   SendAndTake :
@@ -118,6 +109,8 @@ module dkt_walk_issue_formal #(
   cover property (@(posedge clk_i) rst_ni && cancel != '0 && sent);
   PoisonedWhenTaken :
   cover property (@(posedge clk_i) rst_ni && (taken & poison_i) != '0);
+
+  `include "dkt_formal_start.svh"
 `endif
 
 endmodule

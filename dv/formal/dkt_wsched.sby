@@ -26,4 +26,5 @@ dkt_age_matrix.sv ../../rtl/lib/dkt_age_matrix.sv
 dkt_wsched_pkg.sv ../../rtl/wsched/dkt_wsched_pkg.sv
 dkt_wsched_merge.sv ../../rtl/wsched/dkt_wsched_merge.sv
 dkt_wsched.sv ../../rtl/wsched/dkt_wsched.sv
+dkt_formal_start.svh
 dkt_wsched_formal.sv

@@ -237,15 +237,6 @@ module dkt_wsched_formal
   assert property (@(posedge clk_i) !rst_ni || key_matches == '1);
 
 `ifdef FORMAL
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  StartInReset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
-
   ReleaseTwo :
   cover property (@(posedge clk_i) rst_ni && $countones(released) == 2);
   AttachWhileMoving :
@@ -255,6 +246,8 @@ module dkt_wsched_formal
   AllBusy :
   cover property (@(posedge clk_i) rst_ni && u_sched.pending_valid_q == '1
                   && u_sched.walker_busy_q == '1);
+
+  `include "dkt_formal_start.svh"
 `endif
 
 endmodule
