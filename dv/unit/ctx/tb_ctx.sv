@@ -2019,8 +2019,7 @@ module tb_ctx;
   endtask
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "resolve_basic";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    tb_unit_pkg::read_test_args("resolve_basic", test_name, seed);
     debug = $test$plusargs("debug");
     void'($urandom(seed));
     cycle = 0;

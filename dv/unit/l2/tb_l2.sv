@@ -267,12 +267,7 @@ module tb_l2;
     kill = '0;
     va_probe = '0;
 
-    if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "huge_victim";
-    end
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
+    tb_unit_pkg::read_test_args("huge_victim", test_name, seed);
     void'($urandom(seed));
     $display("running %s with seed %0d", test_name, seed);
 

@@ -535,12 +535,7 @@ module tb_lib;
     age_alloc = '0;
     age_req = '0;
 
-    if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "comb";
-    end
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
+    tb_unit_pkg::read_test_args("comb", test_name, seed);
     void'($urandom(seed));
     $display("running %s with seed %0d", test_name, seed);
 

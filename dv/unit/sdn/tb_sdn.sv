@@ -1203,8 +1203,7 @@ module tb_sdn;
     int stop;
     int next_reset;
 
-    if (!$value$plusargs("test=%s", test_name)) test_name = "bcast_random";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    tb_unit_pkg::read_test_args("bcast_random", test_name, seed);
     rng_state = 64'h9e37_79b9_7f4a_7c15 ^ 64'(seed);
     void'(next_random());
     if (test_name == "relookup") begin

@@ -3571,8 +3571,7 @@ module tb_walk;
   endtask
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "stress";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    tb_unit_pkg::read_test_args("stress", test_name, seed);
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     rst_n = 0;

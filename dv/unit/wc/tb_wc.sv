@@ -1364,8 +1364,7 @@ module tb_wc;
 
   initial begin
     bank_reset_stimulus();
-    if (!$value$plusargs("test=%s", test_name)) test_name = "vswc_levels";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    tb_unit_pkg::read_test_args("vswc_levels", test_name, seed);
     debug = $test$plusargs("debug");
     void'($urandom(seed));
     cycle = 0;

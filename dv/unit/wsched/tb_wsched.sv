@@ -849,8 +849,7 @@ module tb_wsched;
   initial begin
     int seed;
 
-    if (!$value$plusargs("test=%s", test_name)) test_name = "merge_random";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    tb_unit_pkg::read_test_args("merge_random", test_name, seed);
     rng_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed);
     void'(random_below(1));
     set_knobs();
