@@ -1215,9 +1215,7 @@ module tb_sdn;
       clear_reference();
       test_relookup();
       $display("test %s seed %0d, %0d cycles", test_name, seed, cycle);
-      if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
-      $display("TEST PASSED");
-      $finish;
+      tb_unit_pkg::finish_test(errors);
     end
     set_knobs();
     set_topology();
