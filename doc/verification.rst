@@ -1825,8 +1825,10 @@ Unit testbenches
 
 Every unit testbench ends its run through ``tb_unit_pkg`` in
 ``dv/unit/common``, which stops with ``$fatal`` and ``TEST FAILED`` when any
-error was counted and prints ``TEST PASSED`` otherwise. The folder holds no
-tests of its own.
+error was counted and prints ``TEST PASSED`` otherwise. The package also
+reads ``+test`` and ``+seed`` for every unit except dv/unit/regs, which has
+a single test. Without ``+test`` the unit's default test runs, and without
+``+seed`` the seed is 1. The folder holds no tests of its own.
 
 A copy of the RTL that shows the poison to the walker commit one cycle late
 fails the fill check of dv/unit/walk in backpressure (seed 8), done_fence and
