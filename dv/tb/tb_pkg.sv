@@ -401,4 +401,14 @@ package tb_pkg;
     endcase
   endfunction
 
+  function automatic void finish_run(bit completed, string name, longint unsigned seed);
+    tb_arrays_report();
+    tb_log::errors += tb_arrays_errors();
+    if (tb_log::errors != 0 || !completed) begin
+      $fatal(1, "TEST FAILED with %0d errors (test %s seed %0d)", tb_log::errors, name, seed);
+    end
+    $display("TEST PASSED");
+    $finish;
+  endfunction
+
 endpackage

@@ -154,14 +154,8 @@ module tb_top;
     test.run(seed);
 
     env.sb.report();
-    tb_arrays_report();
-    tb_log::errors += tb_arrays_errors();
     tb_log::info($sformatf("%0d cycles, %0d memory reads", env.cycle, env.axi.reads));
-    if (tb_log::errors != 0 || !test.completed) begin
-      $fatal(1, "TEST FAILED with %0d errors (test %s seed %0d)", tb_log::errors, name, seed);
-    end
-    $display("TEST PASSED");
-    $finish;
+    finish_run(test.completed, name, seed);
   end
 
   // a hung design must still end the run

@@ -236,13 +236,7 @@ module tb_tree;
     test.run_tree(seed);
 
     env.report();
-    tb_arrays_report();
-    tb_log::errors += tb_arrays_errors();
-    if (tb_log::errors != 0 || !test.completed) begin
-      $fatal(1, "TEST FAILED with %0d errors (test %s seed %0d)", tb_log::errors, name, seed);
-    end
-    $display("TEST PASSED");
-    $finish;
+    finish_run(test.completed, name, seed);
   end
 
   // a hung design must still end the run
