@@ -246,6 +246,13 @@ Tests
        must read exactly the entries of the model's walk up to the reported
        fault, and a structural fault must be walked again by the next
        request.
+   * - global_path
+     - Two 4K pages share a leaf table whose VS pointer entry (S entry on the
+       host) has G set, and are mapped alike under a second ASID. The first
+       ASID walks one page cold and the other from the walk caches, and the
+       second ASID then looks up each page from a core that never held it.
+       Both must be served by the global L2 entry without a memory read,
+       for a guest (Sv48 over Sv48x4) and on the host (Sv48).
    * - l1_replace_virt
      - Four slices are filled with 64 host pages each, one walk at a time.
        The same addresses, mapped in a guest context to other pages and held

@@ -188,6 +188,7 @@ package tb_pkg;
   `include "tb_fence_held_tests.svh"
   `include "tb_walk_fill_tests.svh"
   `include "tb_asid_fence_tests.svh"
+  `include "tb_global_path_tests.svh"
   `include "tb_rules_tests.svh"
   `include "tb_walk_fault_tests.svh"
 
@@ -395,6 +396,10 @@ package tb_pkg;
       end
       "asid_fence_scope": begin
         tb_asid_fence_scope_test test = new(env);
+        return test;
+      end
+      "global_path": begin
+        tb_global_path_test test = new(env);
         return test;
       end
       default: return create_rules_test(name, env);

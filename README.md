@@ -360,6 +360,7 @@ fails on any error that its pattern does not match.
 | Walk result not yet in the L2 after its response | A walk answers its requests before its fills are written. The walk commit offers a walk's L2 fill only after the walk-cache records of its fill log (`rtl/walk/dkt_walk_commit.sv`, line 158) and serves one walker at a time (line 102). A miss of the page before the fill is written finds no L2 entry, and because the walk scheduler attaches no miss to a walker whose result has been taken (`rtl/wsched/dkt_wsched.sv`, line 128), it starts a new walk, which reads only the leaf when earlier commits have warmed the walk caches. No fill is lost and no answer is wrong. In `walk_fill_kept` (seed 1, `make test UNIT=dv/tb`), a lookup from another core 0 or 2 cycles after the response of a lone walk walked again in 8 of 8 cases and none did from 4 cycles on. After a walk beside two merged walks of a neighbouring page it walked again in 16 of 20 cases at 0 to 16 cycles, in 5 of 12 at 20 to 28 cycles and in none from 32 cycles on. Most of these walks made one read and answered in 35 or 36 cycles, the slowest made two reads and took 43 cycles, and every lookup 200 cycles after the response hit in 7 cycles. Offering the L2 fill before the records, with the commit still taking 3 + 2n cycles, removed the lone-walk case and every repeated walk from 20 cycles on in a copy of the RTL. It was not made because the RTL is held for the release checks. |
 | Seed sweeps of the fence tests | After the fix of the held-response watch, `fence_stall_random` and `bcast_stall` were to run on 1,000 new seeds each and `fence_random` and `bcast_random` on 200 each, outside `make test`. Two sweeps reached 314, 433 (and 24 run by hand), 112 and 131 seeds, and every seed passed or is in the test list and passes (`doc/verification.rst`, Seed sweeps of the held-response tests). A seed takes about 50 s of an idle CPU at the full sizes, so the rest needs about 22 CPU hours. |
 | Reads of a walk that fails the VS permission check | A cold walk whose VS leaf fails the VS-stage permission check also walks the G stage of its final guest-physical address before it answers the page fault, so it makes 3 more reads under Sv39x4 and 4 more under Sv48x4 than the walk of the reference model, which stops at the VS leaf. The response is the model's. `walk_fault_order` (seeds 1 and 2, `make test UNIT=dv/tb`) fails on these read counts alone, in 5 of its 10 cases in each of the four nested mode pairs (24 reads against 20 for Sv48 over Sv48x4). The RTL was not changed because it is held for the release checks. |
+| Global pointer above a cached table | A walk that starts from a VS walk-cache hit reads only the cached table and the levels below it, and the G bits of the pointer entries above it are not carried in the walk cache (`rtl/walk/dkt_walk_step.sv`, line 178, where the walk state takes no global bit from the cache answer). Its L2 entry is then not global, although the interface says that a translation reached through a VS pointer with G set serves every ASID of its VMID. No translation is wrong, and a fence scoped to an ASID removes such an entry where it would have kept a global one. In `global_path` (seeds 1 and 2, `make test UNIT=dv/tb`) another ASID found the cold-walked page in the L2 with no read, but walked the page that came from the walk caches again, with 8 reads in a guest (Sv48 over Sv48x4) and 4 on the host (Sv48). The fix is to carry the global bit in the VS walk-cache entries and take it at the cache hit. It was not made because the RTL is held for the release checks. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
 
 ## Release
