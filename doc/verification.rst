@@ -541,6 +541,14 @@ Tests
        must take effect by t+2, a lookup before it must see the old leaf, and
        the VMID epochs must step more than twice as often as the fences alone
        can make them.
+   * - meet_vmid_roots
+     - Two Sv48x4 G-stage tables under one VMID, each with its own root, a
+       VS-bare context and an Sv48 context of its own ASID. The VS roots of
+       both contexts sit at one guest-physical page, which each G-stage root
+       maps to its own host page, and 16 guest-physical pages are mapped to
+       different host pages under the two roots. Each page is asked for
+       under both roots, one after the other and in the same cycle, and every
+       answer must be that of its own root.
    * - meet_fence_read
      - A cold nested walk, and an hfence.gvma x0 of its VMID sent while the
        walk's read is stalled on AR (``axi_ar_ready_i`` low), while the beat
@@ -1649,9 +1657,10 @@ and every array write against the fences.
      - fence_random, bank_storm, bcast_random
      - Either version until a covering fence binds the change.
    * - A request with a new context and earlier requests of the old one
-     - asid_zero, l1_replace_virt, l1_hit_rate, random, meet_context_evict
+     - asid_zero, l1_replace_virt, l1_hit_rate, random, meet_context_evict,
+       meet_vmid_roots
      - Each request translated in its own context, also while both tables
-       overflow.
+       overflow and when two contexts differ only in a root PPN.
    * - A context eviction and a fence
      - meet_context_evict, context_evict_stream
      - Context fences take effect by t+2 while evictions run.
@@ -1703,6 +1712,9 @@ the same build.
    * - meet_context_evict
      - Every fence took effect at t+2, with 414 VMID epoch steps against 16
        fences.
+   * - meet_vmid_roots
+     - 128 answers, each that of its own root. Seeds 2 and 3, run by hand
+       from the binary of the same build, pass as well.
    * - tree_meet_apply_local
      - Every local fence took effect at t+2. 10 of the 30 were handshaken
        within two cycles of the apply, and 3 waited one cycle for the grant.

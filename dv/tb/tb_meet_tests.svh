@@ -814,3 +814,90 @@ class tb_meet_context_evict_test extends tb_fence_base;
       tb_log::error("cover: no vmid entry was evicted while the fences ran");
   endtask
 endclass
+
+// two g-stage tables under one vmid, each with its own root, translate alike addresses apart
+class tb_meet_vmid_roots_test extends tb_fence_base;
+  localparam int ROOTS = 2;
+  localparam int PAGES = 16;
+
+  int g[ROOTS];
+  int bare[ROOTS];
+  int nested_space[ROOTS];
+  longint unsigned gpa[PAGES];
+  longint unsigned va[ROOTS][PAGES];
+
+  function new(tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function void build();
+    int vmid = next_vmid;
+    longint unsigned root_gpa[ROOTS];
+    longint unsigned root_hpa[ROOTS];
+    next_vmid++;
+    foreach (g[k]) begin
+      g[k] = dkt_dpi_space(SPACE_G, 9, -1, vmid);
+      bare[k] = dkt_dpi_space(SPACE_VS, 0, g[k], 0);
+      nested_space[k] = dkt_dpi_space(SPACE_VS, 9, g[k], next_asid);
+      next_asid++;
+      dkt_dpi_set_pool(nested_space[k], PAGE_4K);
+    end
+
+    // nested pages of each root
+    foreach (va[k, n]) begin
+      va[k][n] = dkt_dpi_map_random(nested_space[k], PAGE_4K, VS_RWX);
+      check_address(va[k][n], "a nested page");
+      if (va[k][n] != NO_ADDRESS) void'(dkt_dpi_cover(nested_space[k], va[k][n], PAGE_4K, G_RWX));
+    end
+
+    // the vs roots share a guest-physical page, which each g-stage root maps to its own host page
+    root_gpa[0] = dkt_dpi_table_gpa(nested_space[0], va[0][0], 3) & ~64'hfff;
+    root_gpa[1] = dkt_dpi_table_gpa(nested_space[1], va[1][0], 3) & ~64'hfff;
+    root_hpa[0] = dkt_dpi_pte_addr(nested_space[0], va[0][0], 3) & ~64'hfff;
+    root_hpa[1] = dkt_dpi_pte_addr(nested_space[1], va[1][0], 3) & ~64'hfff;
+    if (root_gpa[0] != root_gpa[1] || root_hpa[0] == root_hpa[1])
+      tb_log::error($sformatf(
+                    "test setup: the vs roots do not share a guest-physical page (gpa %h %h, hpa %h %h)",
+                    root_gpa[0],
+                    root_gpa[1],
+                    root_hpa[0],
+                    root_hpa[1]
+                    ));
+
+    // one guest-physical page, two host pages
+    foreach (gpa[n]) begin
+      gpa[n] = dkt_dpi_map_random(g[0], PAGE_4K, G_RWX);
+      check_address(gpa[n], "a g-stage page");
+      if (gpa[n] == NO_ADDRESS) continue;
+      if (dkt_dpi_map(g[1], gpa[n], 64'h7_0000_0000 + 64'(n) * 64'h1000, PAGE_4K, G_RWX) != 0)
+        tb_log::error($sformatf("test setup: g-stage page %0d not mapped under the second root", n
+                      ));
+    end
+  endfunction
+
+  task pass(string name, bit warm_first);
+    for (int n = 0; n < PAGES && !env.hung; n++) begin
+      int first = rng.below(ROOTS);
+      int second = ROOTS - 1 - first;
+      if (gpa[n] != NO_ADDRESS) begin
+        void'(send(0, request(bare[first], gpa[n] + 64'h8, ACC_LOAD), {name, " bare"}));
+        if (warm_first) drain(name);
+        void'(send(1, request(bare[second], gpa[n] + 64'h10, ACC_LOAD), {name, " bare"}));
+      end
+      void'(send(
+          2, request(nested_space[first], va[first][n] + 64'h18, ACC_LOAD), {name, " nested"}
+      ));
+      if (warm_first) drain(name);
+      void'(send(
+          3, request(nested_space[second], va[second][n] + 64'h20, ACC_LOAD), {name, " nested"}
+      ));
+      drain(name);
+    end
+  endtask
+
+  virtual task body();
+    env.axi.latency_max = 6;
+    pass("one root after the other", 1'b1);
+    pass("both roots at once", 1'b0);
+  endtask
+endclass

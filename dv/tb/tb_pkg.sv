@@ -354,6 +354,10 @@ package tb_pkg;
         tb_meet_reset_empty_test test = new(env);
         return test;
       end
+      "meet_vmid_roots": begin
+        tb_meet_vmid_roots_test test = new(env);
+        return test;
+      end
       "meet_context_evict": begin
         tb_meet_context_evict_test test = new(env);
         return test;
