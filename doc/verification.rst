@@ -541,6 +541,15 @@ Tests
        must take effect by t+2, a lookup before it must see the old leaf, and
        the VMID epochs must step more than twice as often as the fences alone
        can make them.
+   * - meet_gvma_vs
+     - An Sv39 guest over Sv39x4. A VS leaf of a page that every core holds
+       changes (W), and hfence.gvma x0, x0, hfence.gvma x0 with the VMID and
+       hfence.gvma with the VMID and an unrelated guest-physical page are
+       handshaken among lookups of the page on seven cores from t-3. Every
+       lookup from t+2 on must see the change. A VS level-1 pointer is then
+       moved to another leaf table under hfence.gvma x0 with the VMID, which
+       leaves that change free, and the answers after the fence are counted
+       before an hfence.vvma binds it.
    * - meet_vmid_roots
      - Two Sv48x4 G-stage tables under one VMID, each with its own root, a
        VS-bare context and an Sv48 context of its own ASID. The VS roots of
@@ -1607,7 +1616,7 @@ and every array write against the fences.
        which its response is accepted.
    * - A translation and a context fence of its context
      - fence_take_effect, fence_all_cores, fence_x0_all_cores,
-       bcast_local_effect
+       bcast_local_effect, meet_gvma_vs
      - Lookups handshaken at t+2 or later see the change.
    * - A translation and an address fence of its page
      - meet_address_answer, fence_corners, fence_take_effect
@@ -1712,6 +1721,10 @@ the same build.
    * - meet_context_evict
      - Every fence took effect at t+2, with 414 VMID epoch steps against 16
        fences.
+   * - meet_gvma_vs
+     - Every form took effect at t+2 in each of four rounds, answered after
+       7 cycles (9 with an address). All 28 lookups after the pointer change
+       saw the new table. Seeds 2 and 3, run by hand, give the same counts.
    * - meet_vmid_roots
      - 128 answers, each that of its own root. Seeds 2 and 3, run by hand
        from the binary of the same build, pass as well.

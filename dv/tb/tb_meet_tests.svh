@@ -901,3 +901,146 @@ class tb_meet_vmid_roots_test extends tb_fence_base;
     pass("both roots at once", 1'b0);
   endtask
 endclass
+
+// hfence.gvma and changes of the vs tables of its vmid
+class tb_meet_gvma_vs_test extends tb_fence_base;
+  localparam int ROUNDS = 4;
+  localparam int FORMS = 3;
+  localparam int LOOKUPS = 8;
+
+  int vs;
+  int g;
+  longint unsigned va[ROUNDS][FORMS + 1];
+  longint unsigned other[ROUNDS];
+  longint unsigned unrelated_gpa;
+  int pointer_new;
+  int pointer_old;
+
+  function new(tb_env test_env);
+    super.new(test_env);
+    pointer_new = 0;
+    pointer_old = 0;
+  endfunction
+
+  function longint unsigned page();
+    longint unsigned result = dkt_dpi_map_random(vs, PAGE_4K, VS_RWX);
+    check_address(result, "a vs page");
+    if (result != NO_ADDRESS) void'(dkt_dpi_cover(vs, result, PAGE_4K, G_RWX));
+    return result;
+  endfunction
+
+  virtual function void build();
+    longint unsigned spare;
+    vs = guest_space(8, 8, PAGE_4K, g);
+    foreach (va[r, f]) va[r][f] = page();
+    foreach (other[r]) other[r] = page();
+    spare = page();
+    unrelated_gpa = spare == NO_ADDRESS ? NO_ADDRESS : final_gpa(vs, spare);
+  endfunction
+
+  function core_req_t gvma(int form);
+    case (form)
+      0: return fence(vs, OP_HFENCE_GVMA, 1, 0, 1);
+      1: return fence(vs, OP_HFENCE_GVMA, 1, 0, 0);
+      default: return fence(vs, OP_HFENCE_GVMA, 0, unrelated_gpa >> 2, 0);
+    endcase
+  endfunction
+
+  // a vs leaf changes, and lookups of every core surround the fence
+  task leaf_round(int r, int form);
+    core_req_t fence_req = gvma(form);
+    core_req_t lookup = request(vs, va[r][form] + 64'h40, ACC_LOAD);
+    string name = $sformatf("round %0d vs leaf, %s", r, fence_name(fence_req));
+    tb_item fence_item;
+    tb_item lookups[$];
+    int version;
+    int figure;
+    int last_old;
+    bit seen_t1;
+    bit seen_t2;
+    longint start;
+
+    for (int c = 1; c < NUM_CORES; c++) void'(send(c, lookup, "warm"));
+    drain({name, " warm-up"});
+
+    version = flip(leaf_addr(vs, va[r][form]), PTE_WRITE);
+    start = env.cycle + 6;
+    fence_item = send_at(0, fence_req, name, start);
+    for (int c = 1; c < NUM_CORES; c++)
+      for (int i = 0; i < LOOKUPS; i++)
+        lookups.push_back(send_at(c, lookup, $sformatf("%s lookup %0d", name, i), start - 3));
+    drain(name);
+
+    figure = take_effect(fence_item, lookups, version, last_old, seen_t1, seen_t2);
+    tb_log::info($sformatf(
+                 "%s: took effect at t+%0d, answered after %0d cycles",
+                 name,
+                 figure,
+                 fence_item.answer_cycle - fence_item.accept_cycle
+                 ));
+    if (!seen_t2 || last_old < -3)
+      tb_log::error($sformatf("%s: lookups did not surround the fence, not measured", name));
+    if (figure > 2)
+      tb_log::error($sformatf(
+                    "%s: the vs leaf change was seen %0d cycles after the handshake, at most 2 allowed",
+                    name,
+                    figure
+                    ));
+  endtask
+
+  // moves va onto the leaf table of other, with a leaf that maps other's page
+  function bit repoint(int r);
+    longint unsigned target = va[r][FORMS];
+    longint unsigned pointer = dkt_dpi_pte_addr(vs, target, 1);
+    longint unsigned other_pointer = dkt_dpi_pte_addr(vs, other[r], 1);
+    longint unsigned other_leaf = dkt_dpi_pte_addr(vs, other[r], 0);
+    longint unsigned slot = (other_leaf & ~64'hfff) | (((target >> 12) & 64'h1ff) << 3);
+    if (pointer == NO_ADDRESS || other_pointer == NO_ADDRESS || other_leaf == NO_ADDRESS) return 0;
+    if ((pointer & ~64'hfff) == (other_pointer & ~64'hfff) &&
+        ((target >> 21) & 64'h1ff) == ((other[r] >> 21) & 64'h1ff))
+      return 0;
+    if (dkt_dpi_peek(slot) != 0) return 0;
+    dkt_dpi_poke(slot, dkt_dpi_peek(other_leaf) ^ PTE_EXEC);
+    dkt_dpi_poke(pointer, dkt_dpi_peek(other_pointer));
+    return 1;
+  endfunction
+
+  // A vs pointer changes under hfence.gvma x0 with the vmid, which the model leaves free, so the
+  // answers after the fence are counted and an hfence.vvma binds the change afterwards.
+  task pointer_round(int r);
+    core_req_t lookup = request(vs, va[r][FORMS] + 64'h48, ACC_LOAD);
+    string name = $sformatf("round %0d vs pointer", r);
+    tb_item fence_item;
+    tb_item after[$];
+    int version;
+
+    for (int c = 1; c < NUM_CORES; c++) void'(send(c, lookup, "warm"));
+    drain({name, " warm-up"});
+    if (!repoint(r)) begin
+      tb_log::error($sformatf("test setup: %s could not move the page to another table", name));
+      return;
+    end
+    version = dkt_dpi_version();
+    fence_item = send(0, gvma(1), name);
+    wait_answered(fence_item);
+    drain(name);
+    for (int c = 1; c < NUM_CORES; c++) after.push_back(send(c, lookup, {name, " after"}));
+    drain(name);
+    foreach (after[i]) begin
+      if (is_old(after[i], version)) pointer_old++;
+      else pointer_new++;
+    end
+    void'(send(0, fence(vs, OP_HFENCE_VVMA, 1, 0, 1), {name, " hfence.vvma"}));
+    drain(name);
+  endtask
+
+  virtual task body();
+    quiet_memory(4);
+    for (int r = 0; r < ROUNDS && !env.hung; r++) begin
+      for (int form = 0; form < FORMS; form++) leaf_round(r, form);
+      pointer_round(r);
+    end
+    tb_log::measure("gvma_vs_pointer_answers", $sformatf(
+                    "%0d new, %0d old", pointer_new, pointer_old));
+  endtask
+endclass

@@ -354,6 +354,10 @@ package tb_pkg;
         tb_meet_reset_empty_test test = new(env);
         return test;
       end
+      "meet_gvma_vs": begin
+        tb_meet_gvma_vs_test test = new(env);
+        return test;
+      end
       "meet_vmid_roots": begin
         tb_meet_vmid_roots_test test = new(env);
         return test;
