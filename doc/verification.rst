@@ -555,9 +555,10 @@ Tests
        VS-bare context and an Sv48 context of its own ASID. The VS roots of
        both contexts sit at one guest-physical page, which each G-stage root
        maps to its own host page, and 16 guest-physical pages are mapped to
-       different host pages under the two roots. Each page is asked for
-       under both roots, one after the other and in the same cycle, and every
-       answer must be that of its own root.
+       different host pages under the two roots. Two Sv48 host tables share
+       one ASID and map 16 addresses to different pages. Each page is asked
+       for under both roots, one after the other and in the same cycle, and
+       every answer must be that of its own root.
    * - meet_fence_read
      - A cold nested walk, and an hfence.gvma x0 of its VMID sent while the
        walk's read is stalled on AR (``axi_ar_ready_i`` low), while the beat
@@ -1726,7 +1727,7 @@ the same build.
        7 cycles (9 with an address). All 28 lookups after the pointer change
        saw the new table. Seeds 2 and 3, run by hand, give the same counts.
    * - meet_vmid_roots
-     - 128 answers, each that of its own root. Seeds 2 and 3, run by hand
+     - 192 answers, each that of its own root. Seeds 2 and 3, run by hand
        from the binary of the same build, pass as well.
    * - tree_meet_apply_local
      - Every local fence took effect at t+2. 10 of the 30 were handshaken

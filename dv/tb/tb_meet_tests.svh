@@ -815,7 +815,8 @@ class tb_meet_context_evict_test extends tb_fence_base;
   endtask
 endclass
 
-// two g-stage tables under one vmid, each with its own root, translate alike addresses apart
+// two g-stage tables under one vmid and two host tables under one asid, each with its own root,
+// translate alike addresses apart
 class tb_meet_vmid_roots_test extends tb_fence_base;
   localparam int ROOTS = 2;
   localparam int PAGES = 16;
@@ -823,6 +824,8 @@ class tb_meet_vmid_roots_test extends tb_fence_base;
   int g[ROOTS];
   int bare[ROOTS];
   int nested_space[ROOTS];
+  int host[ROOTS];
+  longint unsigned host_va[PAGES];
   longint unsigned gpa[PAGES];
   longint unsigned va[ROOTS][PAGES];
 
@@ -835,6 +838,8 @@ class tb_meet_vmid_roots_test extends tb_fence_base;
     longint unsigned root_gpa[ROOTS];
     longint unsigned root_hpa[ROOTS];
     next_vmid++;
+    foreach (host[k]) host[k] = dkt_dpi_space(SPACE_HOST, 9, -1, next_asid);
+    next_asid++;
     foreach (g[k]) begin
       g[k] = dkt_dpi_space(SPACE_G, 9, -1, vmid);
       bare[k] = dkt_dpi_space(SPACE_VS, 0, g[k], 0);
@@ -873,6 +878,17 @@ class tb_meet_vmid_roots_test extends tb_fence_base;
         tb_log::error($sformatf("test setup: g-stage page %0d not mapped under the second root", n
                       ));
     end
+
+    // host pages under one asid and two roots
+    foreach (host_va[n]) begin
+      host_va[n] = dkt_dpi_map_random(host[0], PAGE_4K, VS_RWX);
+      check_address(host_va[n], "a host page");
+      if (host_va[n] == NO_ADDRESS) continue;
+      if (dkt_dpi_map(
+              host[1], host_va[n], 64'h7_1000_0000 + 64'(n) * 64'h1000, PAGE_4K, VS_RWX
+          ) != 0)
+        tb_log::error($sformatf("test setup: host page %0d not mapped under the second root", n));
+    end
   endfunction
 
   task pass(string name, bit warm_first);
@@ -883,6 +899,11 @@ class tb_meet_vmid_roots_test extends tb_fence_base;
         void'(send(0, request(bare[first], gpa[n] + 64'h8, ACC_LOAD), {name, " bare"}));
         if (warm_first) drain(name);
         void'(send(1, request(bare[second], gpa[n] + 64'h10, ACC_LOAD), {name, " bare"}));
+      end
+      if (host_va[n] != NO_ADDRESS) begin
+        void'(send(4, request(host[first], host_va[n] + 64'h28, ACC_LOAD), {name, " host"}));
+        if (warm_first) drain(name);
+        void'(send(5, request(host[second], host_va[n] + 64'h30, ACC_LOAD), {name, " host"}));
       end
       void'(send(
           2, request(nested_space[first], va[first][n] + 64'h18, ACC_LOAD), {name, " nested"}
