@@ -438,10 +438,12 @@ is a guest-page fault with ``gpa = rs1``.
 The ASID and root PPN of a bare satp or vsatp, and the root PPN of a bare
 hgatp, are ignored. The VMID of a bare hgatp is not ignored. It names the VM
 of the request for fences and keeps the contexts of two VMIDs apart, as for
-an active hgatp. The G bit of a G-stage entry is ignored. HLVX is only
-presented with ``virt`` set and ``access`` ACC_LOAD. Software must keep the
-16 entries of a 64 KiB Svnapot range identical, including the AXI response
-their reads get.
+an active hgatp. Requests whose active satp, vsatp or hgatp differ only in
+the root PPN are translated through their own tables, and neither uses a
+translation cached for the other. The G bit of a G-stage entry is ignored.
+HLVX is only presented with ``virt`` set and ``access`` ACC_LOAD. Software
+must keep the 16 entries of a 64 KiB Svnapot range identical, including the
+AXI response their reads get.
 
 A translation reached through a VS entry with G set, leaf or pointer (an S
 entry when ``virt`` is clear), serves every ASID of its VMID, or every host
@@ -667,19 +669,31 @@ Old answers after retirement
    The response of a fence becomes valid only after every response that the
    fence covers and that was valid on a core port of an applying instance
    when the fence took effect has been accepted. No core of an applying
-   instance accepts a response carrying a translation that the fence covered
-   in or after the cycle in which the fence's response is accepted, whatever
-   the cycle in which that translation was handshaken. This holds for local
-   fences and for the apply of a broadcast fence in every instance, so a core
-   that holds ``core_resp_ready_i`` low delays the answer to every fence that
-   takes effect in its instance meanwhile, broadcast fences of other
-   instances included. A core must keep accepting translation responses
-   while one of its own fences is outstanding.
+   instance accepts a response carrying a translation that the fence covered,
+   or a fault that follows from a covered entry (a permission fault computed
+   from the old leaf, for example), in or after the cycle in which the
+   fence's response is accepted, whatever the cycle in which that request
+   was handshaken. This holds for local fences and for the apply of a
+   broadcast fence in every instance, so a core that holds
+   ``core_resp_ready_i`` low delays the answer to every fence that takes
+   effect in its instance meanwhile, broadcast fences of other instances
+   included. A core must keep accepting translation responses while one of
+   its own fences is outstanding.
 
 Table changes
    Software may change a page-table entry only in a way that is made visible
    by a later fence. Between the change and that fence either version may be
    used, and the choice is free.
+
+   A fence makes visible the changes of the entries that it covers.
+   sfence.vma and hfence.vvma cover the host or VS-stage tables of the
+   contexts in their scope, and hfence.gvma the G-stage tables of its VMIDs,
+   each form with an address only the leaf entries of that address. Every
+   form of hfence.gvma also covers the VS-stage leaf entries of its VMIDs,
+   because every combined translation of those VMIDs dies. It does not cover
+   a VS-stage non-leaf entry, so a translation may use the old or the new
+   entry after an hfence.gvma until an hfence.vvma, or an sfence.vma with
+   ``virt`` set, covers the change.
 
 Broadcast fences
    A fence with ``broadcast`` set is applied in its own instance at once,
