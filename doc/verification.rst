@@ -116,7 +116,11 @@ VS or host tables of their context. hfence.gvma covers the G-stage tables of
 its VMID and also the VS leaf entries of that VMID, because every combined
 translation of the VMID dies. An address form covers only leaf entries whose
 page holds the fenced address, so the tests change non-leaf entries under
-context fences only.
+context fences only. The model takes an entry as global for a fence with an
+ASID only from the entry's own G bit, so it would require the new answer for
+a leaf below a VS pointer with G set, which the interface lets such a fence
+keep. No test changes a table below a global pointer under such a fence, and
+the model was not changed.
 
 After a fence covering a changed page has been answered, the next access
 must see the new tables. The directed fence tests also require that it reads
