@@ -834,9 +834,10 @@ order.
    * - A fence and a page-table read of a walk that it covers
      - A read already offered on AR stays offered until it is accepted, and
        its beat is accepted and discarded. The walk then reads again from its
-       root under the same id. A read that the walk formed in the cycle in
-       which the fence takes effect (t+2) is still offered in t+3 and treated
-       in the same way. No other read of the covered attempt is offered.
+       root under the same id. A read first offered in t+3, one cycle after
+       the fence takes effect, may still belong to the covered attempt and is
+       treated in the same way. No read of the covered attempt is first
+       offered after t+3.
    * - A fill and a fence of its page
      - The fill is dropped when its walk made a read in cycle t + 2 or
        earlier of the fence, and also when the L2 or the G-TLB accepts it in
