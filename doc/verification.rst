@@ -360,6 +360,15 @@ Tests
        cycles after the answer. The next access on the walking core must read
        the changed leaf, unless a walk read it two or more cycles after the
        fence, and must see the new tables. Seeds 1 to 8 take two forms each.
+   * - fence_fill_size
+     - The sweep of fence_fill_race over 2M pages, whose combined entries go
+       to the L2 banks, and with ``+huge`` over 1G pages, which go to the 1G
+       array. Each swept page and its neighbour are a VS leaf of that size over
+       a G leaf of the same size, or a host leaf, at random addresses, so the
+       2M entries fall in the banks at random. Seeds 1 to 8 take the forms two
+       at a time on 2M pages, and seeds 11 to 18 on 1G pages. 64K pages are
+       left out, because the sweep changes one leaf entry, and software must
+       keep the 16 entries of a Svnapot range identical.
    * - fence_fill_wait
      - Four cores keep the walked page's 4K bank busy with L2 hits of another
        VM (pages of the same 2M region that share VA bits 16 and 12). On seed

@@ -1385,6 +1385,8 @@ class tb_fence_fill_race_test extends tb_fence_base;
   longint passes;
   longint raced;
   int group;
+  int leaf_size;
+  string label;
 
   function form_t make(req_op_e op, bit guest, bit rs1_x0, bit rs2_x0, bit broadcast = 1'b0);
     form_t form;
@@ -1401,6 +1403,8 @@ class tb_fence_fill_race_test extends tb_fence_base;
     passes = 0;
     raced = 0;
     group = -1;
+    leaf_size = PAGE_4K;
+    label = "fence_fill_race";
     forms = '{
         make(OP_HFENCE_GVMA, 1, 1, 1),
         make(OP_HFENCE_GVMA, 1, 1, 0),
@@ -1428,20 +1432,27 @@ class tb_fence_fill_race_test extends tb_fence_base;
 
   // a page for each form and a neighbour in its leaf table
   virtual function void build();
+    longint unsigned span;
+    case (leaf_size)
+      PAGE_64K: span = 64'h1_0000;
+      PAGE_2M:  span = 64'h20_0000;
+      PAGE_1G:  span = 64'h4000_0000;
+      default:  span = 64'h1000;
+    endcase
     vs   = guest_space(8, 8, PAGE_4K, g);
     host = host_space(8);
     foreach (page[f]) begin
       int space = forms[f].guest ? vs : host;
       longint unsigned target;
-      page[f] = dkt_dpi_map_random(space, PAGE_4K, VS_RWX);
+      page[f] = dkt_dpi_map_random(space, leaf_size, VS_RWX);
       check_address(page[f], "a swept page");
       if (page[f] == NO_ADDRESS) continue;
-      if (forms[f].guest) void'(dkt_dpi_cover(vs, page[f], PAGE_4K, G_RWX));
-      neighbour[f] = page[f] ^ 64'h1000;
-      target = final_gpa(space, page[f]) ^ 64'h1000;
-      if (dkt_dpi_map(space, neighbour[f], target, PAGE_4K, VS_RWX) != 0)
+      if (forms[f].guest) void'(dkt_dpi_cover(vs, page[f], leaf_size, G_RWX));
+      neighbour[f] = page[f] ^ span;
+      target = final_gpa(space, page[f]) ^ span;
+      if (dkt_dpi_map(space, neighbour[f], target, leaf_size, VS_RWX) != 0)
         tb_log::error("test setup: neighbour page");
-      if (forms[f].guest) void'(dkt_dpi_cover(vs, neighbour[f], PAGE_4K, G_RWX));
+      if (forms[f].guest) void'(dkt_dpi_cover(vs, neighbour[f], leaf_size, G_RWX));
     end
   endfunction
 
@@ -1591,9 +1602,23 @@ class tb_fence_fill_race_test extends tb_fence_base;
         )
         pass(f, warm, int'(offset));
       end
-    tb_log::measure("fence_fill_race_passes", $sformatf("%0d", passes));
-    tb_log::measure("fence_fill_race_old_leaf_read_before_fence", $sformatf("%0d", raced));
+    tb_log::measure({label, "_passes"}, $sformatf("%0d", passes));
+    tb_log::measure({label, "_old_leaf_read_before_fence"}, $sformatf("%0d", raced));
   endtask
+endclass
+
+// the same sweep over 2M pages in the l2 banks and 1G pages in the 1G array
+class tb_fence_fill_size_test extends tb_fence_fill_race_test;
+  function new(tb_env test_env);
+    super.new(test_env);
+    label = "fence_fill_size";
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    leaf_size = PAGE_2M;
+    if ($test$plusargs("huge")) leaf_size = PAGE_1G;
+  endfunction
 endclass
 
 // fences with x0 operands on all eight cores in the same cycle, each core on its own vm and host

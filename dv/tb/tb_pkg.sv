@@ -290,6 +290,10 @@ package tb_pkg;
         tb_fence_fill_race_test test = new(env);
         return test;
       end
+      "fence_fill_size": begin
+        tb_fence_fill_size_test test = new(env);
+        return test;
+      end
       "fence_x0_all_cores": begin
         tb_fence_x0_all_cores_test test = new(env);
         return test;
