@@ -369,6 +369,29 @@ Tests
        at a time on 2M pages, and seeds 11 to 18 on 1G pages. 64K pages are
        left out, because the sweep changes one leaf entry, and software must
        keep the 16 entries of a Svnapot range identical.
+   * - fence_walk_cache
+     - A 4K page and its neighbour in one leaf table, under Sv48 over Sv48x4
+       and host Sv48, or Sv39 over Sv39x4 and host Sv39 with ``+sv39``. The
+       leaf table is copied to a spare page with both leaves changed, and the
+       path is moved onto the copy. For hfence.vvma x0 with and without an
+       ASID, sfence.vma x0 with V set and an ASID, and a broadcast hfence.vvma
+       x0 with an ASID, the VS level-1 pointer is moved. For hfence.gvma in
+       its four operand forms and a broadcast hfence.gvma with an address and
+       a VMID, the G leaf of the leaf table's guest-physical page is moved, and
+       the address forms name that page. For sfence.vma x0 with V clear, with
+       and without an ASID, the host level-1 pointer is moved. The move lands
+       once the walk has read the moved entry, or two cycles before the fence
+       handshake when that is earlier. Each pass clears the walk caches of the
+       space with a wider fence of the same kind and fences with the form
+       itself, so the walk of the page reads the moved entry from memory. The
+       fence is handshaken in a cycle from 2 cycles before that read to 24
+       cycles after the answer of an unfenced walk. The neighbour, not looked
+       up since the clean-up, is then translated on another core and must read
+       its leaf in the copy, and both pages must see the change. Every form
+       must have a pass in which the walk had made all the reads of the
+       unfenced walk by the take-effect cycle of the fence and had not yet
+       reached the answer time of that walk. Seeds 1 to 4 take the forms three
+       at a time, and seeds 5 to 8 do the same with ``+sv39``.
    * - fence_fill_wait
      - Four cores keep the walked page's 4K bank busy with L2 hits of another
        VM (pages of the same 2M region that share VA bits 16 and 12). On seed

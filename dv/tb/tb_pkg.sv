@@ -191,6 +191,7 @@ package tb_pkg;
   `include "tb_global_path_tests.svh"
   `include "tb_rules_tests.svh"
   `include "tb_walk_fault_tests.svh"
+  `include "tb_walk_cache_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -292,6 +293,10 @@ package tb_pkg;
       end
       "fence_fill_size": begin
         tb_fence_fill_size_test test = new(env);
+        return test;
+      end
+      "fence_walk_cache": begin
+        tb_fence_walk_cache_test test = new(env);
         return test;
       end
       "fence_x0_all_cores": begin
