@@ -831,6 +831,9 @@ reads of a walk.
 Run                             L1       L2      1G     VS WC   G-TLB   G WC
 ==============================  =======  ======  =====  ======  ======  ======
 fence_fill_race, seeds 1 to 8   3,243    3,117   0      7,785   2,496   2,381
+fence_fill_size, seeds 1 to 8   3,260    3,184   0      5,044   2,003   1,887
+fence_fill_size, seeds 11-18    3,260    0       3,210  2,200   1,498   529
+fence_walk_cache, seeds 1 to 8  3,512    3,917   0      8,826   5,609   5,025
 fence_fill_wait, seeds 1, 2     150,358  4,262   0      5,230   1,538   1,325
 fence_random, seed 1            1,786    10,561  1,348  14,272  10,873  7,672
 fence_burst, seed 1             202,453  1,174   0      4,564   1,563   1,154
