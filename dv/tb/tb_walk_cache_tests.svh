@@ -128,7 +128,7 @@ class tb_fence_walk_cache_test extends tb_fence_base;
     );
   endfunction
 
-  // clears every walk cache of the space, then the form itself leaves its own epoch unused
+  // a wider fence of the same kind clears the walk caches of the space
   function core_req_t wide_fence(int f);
     if (forms[f].move == MOVE_G_LEAF) return fence(vs, OP_HFENCE_GVMA, 1, 0, 0);
     return fence(
