@@ -391,15 +391,22 @@ each unit and of the whole run.
 Unit runs
 ~~~~~~~~~
 
-The README lists the last run of each unit and the commit it ran on. On
-commit 341c991, dkt_ctx ran alone with eight cores (4,929 s, 18.3 GB in
+The README lists the last run of each unit and the commit it ran on, and
+every unit last ran on commit 341c991, whose RTL and flow files are those of
+the release. dkt_ctx ran alone with eight cores (4,929 s, 18.3 GB in
 detailed routing) beside testbench sweeps, and then dkt_sdn, dkt_l2_huge,
 dkt_l2_front, dkt_vswc, dkt_l2_probe, dkt_wsched, dkt_scrub and
 dkt_sdn_relookup two at a time with three cores each (6,498 s for the run:
 6,129 s, 1,582 s, 3,025 s, 711 s, 513 s, 667 s, 181 s and 173 s) beside a
 full-size synthesis and a CI run, and then dkt_l2_collect and dkt_l1_slice
-(1,521 s and 1,670 s, three cores each) beside testbench sweeps. Every one of
-them gave the figures of its run on older RTL. Before that, dkt_gtlb and dkt_wsched ran on commit 326bbf7, after
+(1,521 s and 1,670 s, three cores each) beside testbench sweeps. dkt_l2_bank
+and dkt_walk followed, two at a time with three cores each (3,672 s and
+3,172 s) beside make gate, helper builds and sweeps. dkt_gtlb ran beside them
+first and was stopped in detailed routing after 1,761 s by the kernel's
+out-of-memory killer, when another process on the machine grew to 15 GB. Its
+second run, alone in its stream with three cores, passed (3,089 s). Every
+unit gave the figures of its run on older RTL. Before that, dkt_gtlb and
+dkt_wsched ran on commit 326bbf7, after
 the encoder of the walk scheduler merge and the alive flop of the G-TLB probe
 queue changed (3,959 s and 1,241 s, two CPUs each, beside testbench runs).
 dkt_walk, dkt_l2_collect, dkt_l1_slice and dkt_l2_bank ran on commit 87d546f
@@ -454,6 +461,13 @@ of it in Verilator) and ``dv/tb`` (273 s, 117 s in Verilator), and the longest
 run was fence_random seed 3 (324 s against its limit of 600 s). The mutant
 runs are led by the nine rows on ``dv/tb``, each of which builds the whole
 testbench at ``-O0``.
+
+The run on commit de353ed, with ``JOBS=5``, shared its eight CPUs with a
+layout (dkt_gtlb), helper builds and one sweep run, at a load average of about
+9, and took 2,668 s: make test 1,778 s (265 passed, ten known), make mutants
+890 s, make lint 215 s, make elab 90 s and make formal 59 s beside make test,
+and make coverage 2 s. Its longest runs were bank_storm seed 2 (348 s) and
+fence_random seed 3 (334 s), and its longest build ``dv/tree`` (493 s).
 
 The run on commit a167a59 shared its eight CPUs with two layouts (dkt_sdn
 and the small units), a full-size synthesis and two sweep runs, at a load

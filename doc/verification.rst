@@ -940,7 +940,7 @@ every port first, and both seeds are in the test list.
 
 After that fix the four tests below were run on new seeds outside
 ``make test``, each with the plusargs of its plain seed lines and a build
-without coverage at ``-O2``, in two sweeps. The first ran on the testbench
+without coverage at ``-O2``, in three sweeps. The first ran on the testbench
 of commit 42205ca for about two hours. The second ran on the testbench and
 RTL of commit 341c991 for about three hours, beside layouts, a
 synthesis and a CI run, at 50 s a seed on an idle CPU and up to 360 s under
@@ -969,9 +969,34 @@ printed the same lines before and after that change.
      - 30051 to 30131
      - all 81 passed
 
-Over both sweeps fence_stall_random ran on 314 new seeds, bcast_stall on
-433 (and 24 more run by hand), fence_random on 112 and bcast_random on 131.
-Every failing seed is in the test list and passes.
+A third sweep ran on the same build for about two hours, one seed at a time
+beside layouts, make gate and CI runs. Two of its runs, bcast_stall 20443 and
+fence_stall_random 20325, were stopped at their start by the kernel's
+out-of-memory killer with empty logs, and both passed when run again.
+
+.. list-table:: Third sweep, commit 341c991
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Test
+     - Seeds
+     - Result
+   * - dv/tb fence_stall_random
+     - 20315 to 20357
+     - all 43 passed
+   * - dv/tb fence_random
+     - 30113 to 30133
+     - all 21 passed
+   * - dv/tree bcast_stall
+     - 20434 to 20476
+     - all 43 passed
+   * - dv/tree bcast_random
+     - 30132 to 30152
+     - all 21 passed
+
+Over the three sweeps fence_stall_random ran on 357 new seeds, bcast_stall
+on 476 (and 24 more run by hand), fence_random on 133 and bcast_random on
+152. Every failing seed is in the test list and passes.
 
 .. list-table:: First sweep, commit 42205ca
    :header-rows: 1
@@ -2595,7 +2620,7 @@ Results
 ~~~~~~~
 
 The figures come from the ``make coverage`` of one ``bash .ci/run`` on a
-clean clone of commit a167a59 with an empty HOME, 178 runs, all passing. The
+clean clone of commit de353ed with an empty HOME, 178 runs, all passing. The
 target reported them as met and listed the four points below as missed.
 
 =========  ============  =======  ==========  =======
