@@ -142,7 +142,8 @@ package dkt_pkg;
   typedef enum logic [1:0] {
     FAULT_AT_NONE = 2'd0,
     FAULT_AT_VS = 2'd1,
-    FAULT_AT_FINAL_G = 2'd2
+    FAULT_AT_FINAL_G = 2'd2,
+    FAULT_AT_VS_PERM = 2'd3
   } fault_point_e;
 
   typedef enum logic [1:0] {
@@ -349,6 +350,15 @@ package dkt_pkg;
     logic [CTX_IDX_W-1:0] ctx_idx;
   } split_note_t;
 
+  // One bit per class of vs permission check, by the user rule (user, supervisor, supervisor
+  // with sum) and the right (read, read or execute, execute, write). A walk that serves merged
+  // misses carries the union of their classes.
+  localparam int unsigned VS_USER_CLASSES = 3;
+  localparam int unsigned VS_RIGHT_CLASSES = 4;
+  localparam int unsigned VS_NEED_W = VS_USER_CLASSES * VS_RIGHT_CLASSES;
+
+  typedef logic [VS_NEED_W-1:0] vs_need_t;
+
   // vs walk cache
   typedef struct packed {
     logic [WALKER_W-1:0] walker;
@@ -363,6 +373,7 @@ package dkt_pkg;
     logic hit;
     logic [LEVEL_W-1:0] level;
     logic [PPN_W-1:0] table_ppn;
+    logic global_map;
   } vswc_resp_t;
 
   typedef struct packed {
@@ -372,6 +383,7 @@ package dkt_pkg;
     logic [VPN_W-1:0] vpn;
     logic [LEVEL_W-1:0] level;
     logic [PPN_W-1:0] table_ppn;
+    logic global_map;
   } vswc_fill_t;
 
   // g-stage tlb and g walk cache, one request looks up both

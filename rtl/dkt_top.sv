@@ -53,6 +53,8 @@ module dkt_top
   // pinning references
   ctx_ref_t      [ NUM_CUR_REFS-1:0]               cur_ref;
   ctx_ref_t      [    NUM_SLOTS-1:0]               slot_ref;
+  vs_need_t      [    NUM_SLOTS-1:0]               slot_need;
+  vs_need_t      [  NUM_WALKERS-1:0]               walker_need;
   ctx_ref_t      [PENDING_DEPTH-1:0]               pending_ref;
   ctx_ref_t      [  NUM_WALKERS-1:0]               walker_ref;
 
@@ -163,6 +165,7 @@ module dkt_top
     .ctx_state_i      (ctx_state),
     .cur_ref_o        (cur_ref),
     .slot_ref_o       (slot_ref),
+    .slot_need_o      (slot_need),
     .l2_req_valid_o   (l2_req_valid),
     .l2_req_ready_i   (l2_req_ready),
     .l2_req_o         (l2_req),
@@ -252,6 +255,8 @@ module dkt_top
     .start_o           (start),
     .walker_free_i     (walker_free),
     .walker_attach_ok_i(walker_attach_ok),
+    .slot_need_i       (slot_need),
+    .walker_need_o     (walker_need),
     .done_valid_i      (done_valid),
     .done_ready_o      (done_ready),
     .done_i            (done),
@@ -267,6 +272,7 @@ module dkt_top
     .start_i           (start),
     .walker_free_o     (walker_free),
     .walker_attach_ok_o(walker_attach_ok),
+    .walker_need_i     (walker_need),
     .done_valid_o      (done_valid),
     .done_ready_i      (done_ready),
     .done_o            (done),

@@ -23,6 +23,7 @@ module dkt_l1
   input  ctx_state_t                    ctx_state_i,
   output ctx_ref_t   [NUM_CUR_REFS-1:0] cur_ref_o,
   output ctx_ref_t   [   NUM_SLOTS-1:0] slot_ref_o,
+  output vs_need_t   [   NUM_SLOTS-1:0] slot_need_o,
 
   // l2 lookups
   output logic     [NUM_CORES-1:0] l2_req_valid_o,
@@ -64,6 +65,7 @@ module dkt_l1
       .ctx_state_i      (ctx_state_i),
       .cur_ref_o        (cur_ref_o[NUM_CUR*core+:NUM_CUR]),
       .slot_ref_o       (slot_ref_o[L1_SLOTS*core+:L1_SLOTS]),
+      .slot_need_o      (slot_need_o[L1_SLOTS*core+:L1_SLOTS]),
       .l2_req_valid_o   (l2_req_valid_o[core]),
       .l2_req_ready_i   (l2_req_ready_i[core]),
       .l2_req_o         (l2_req_o[core]),

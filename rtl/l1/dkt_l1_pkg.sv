@@ -254,6 +254,11 @@ package dkt_l1_pkg;
     );
   endfunction
 
+  function automatic vs_need_t attr_need(req_attr_t attr);
+    return dkt_pte_pkg::vs_need(attr.access, attr.priv_s, attr.sum, attr.mxr || attr.vmxr,
+                                attr.hlvx);
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

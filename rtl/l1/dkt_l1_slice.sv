@@ -24,6 +24,7 @@ module dkt_l1_slice
   input  ctx_state_t                ctx_state_i,
   output ctx_ref_t   [ NUM_CUR-1:0] cur_ref_o,
   output ctx_ref_t   [L1_SLOTS-1:0] slot_ref_o,
+  output vs_need_t   [L1_SLOTS-1:0] slot_need_o,
 
   // l2 lookups
   output logic     l2_req_valid_o,
@@ -289,7 +290,8 @@ module dkt_l1_slice
     .resp_grant_i   (slot_grant),
     .resp_taken_i   (slot_taken),
     .resp_o         (slot_resp),
-    .slot_ref_o     (slot_ref_o)
+    .slot_ref_o     (slot_ref_o),
+    .slot_need_o    (slot_need_o)
   );
 
   dkt_l1_resp u_resp (

@@ -47,7 +47,8 @@ module dkt_l1_slots
   input  logic                      resp_taken_i,
   output core_resp_t                resp_o,
 
-  output ctx_ref_t [L1_SLOTS-1:0] slot_ref_o
+  output ctx_ref_t [L1_SLOTS-1:0] slot_ref_o,
+  output vs_need_t [L1_SLOTS-1:0] slot_need_o
 );
 
   typedef logic [L1_SLOTS-1:0] slot_vec_t;
@@ -78,6 +79,7 @@ module dkt_l1_slots
   slot_state_e [L1_SLOTS-1:0] state_d;
   slot_state_e [L1_SLOTS-1:0] state_q;
   req_attr_t [L1_SLOTS-1:0] attr_q;
+  vs_need_t [L1_SLOTS-1:0] need_q;
   slot_vec_t force_q;
   slot_vec_t no_fill_q;
   slot_vec_t redo_q;
@@ -111,6 +113,7 @@ module dkt_l1_slots
   slot_vec_t result_from_walk;
   slot_vec_t result_write;
   slot_vec_t to_force;
+  slot_vec_t walk_again;
   slot_vec_t killed;
   slot_vec_t probed;
   slot_vec_t mark;
@@ -171,7 +174,13 @@ module dkt_l1_slots
                              || (alloc_here[slot] && new_gets);
 
     assign check[slot] = check_attr(attr_q[slot], result_q[slot]);
-    assign to_force[slot] = !from_walk_q[slot] && check[slot].status == RESP_GUEST_PAGE_FAULT;
+
+    // A walk ends at its vs leaf when every class it knew of fails there. A slot whose own
+    // check passes, because it joined the walk too late to be counted, walks again.
+    assign walk_again[slot] = result_q[slot].fault_point == FAULT_AT_VS_PERM
+                           && check[slot].status != RESP_PAGE_FAULT;
+    assign to_force[slot] = (!from_walk_q[slot] && check[slot].status == RESP_GUEST_PAGE_FAULT)
+                         || walk_again[slot];
 
     assign killed[slot] = kill_reaches(kill_i, attr_q[slot].binding);
     assign probed[slot] = probe_reaches(va_probe_i, attr_q[slot]);
@@ -213,6 +222,10 @@ module dkt_l1_slots
     assign slot_ref_o[slot].valid = !free[slot];
     assign slot_ref_o[slot].vmid_idx = attr_q[slot].binding.vmid_idx;
     assign slot_ref_o[slot].ctx_idx = attr_q[slot].binding.ctx_idx;
+    assign slot_need_o[slot] = need_q[slot];
+
+    `DKT_ASSERT(WalkAgainFromWalk,
+                state_q[slot] == SLOT_RESULT && walk_again[slot] |-> from_walk_q[slot])
   end
 
   // allocation
@@ -471,11 +484,19 @@ module dkt_l1_slots
         fill_pending_q[slot] <= 1'b0;
         link_q[slot]         <= '0;
         attr_q[slot]         <= '0;
+        need_q[slot]         <= '0;
       end else begin
         state_q[slot]        <= state_d[slot];
         fill_pending_q[slot] <= fill_pending_d[slot];
 
         // a lookup issued from now on comes after the fence, so a discard clears no-fill
+        // a follower adds its class to the primary's miss
+        if (alloc_here[slot]) begin
+          need_q[slot] <= attr_need(alloc_i.attr);
+        end else if (alloc_take && secondary && primary_grant[slot]) begin
+          need_q[slot] <= need_q[slot] | attr_need(alloc_i.attr);
+        end
+
         if (alloc_here[slot]) begin
           attr_q[slot]    <= alloc_i.attr;
           force_q[slot]   <= alloc_i.force_walk;
@@ -538,6 +559,7 @@ module dkt_l1_slots
   `DKT_ASSERT_KNOWN(RespValidKnown, resp_valid_o)
   `DKT_ASSERT(RespKnown, resp_grant_i != '0 |-> !$isunknown(resp_o))
   `DKT_ASSERT_KNOWN(SlotRefKnown, slot_ref_o)
+  `DKT_ASSERT_KNOWN(SlotNeedKnown, slot_need_o)
   `DKT_ASSERT_KNOWN(FillValidKnown, fill_valid_o)
   `DKT_ASSERT(FillNotWithProbe, fill_valid_o |-> !va_probe_i.valid)
   `DKT_ASSERT(FillHoldAlone, fill_hold |-> !fill_found)

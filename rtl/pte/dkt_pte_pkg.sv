@@ -69,6 +69,42 @@ package dkt_pte_pkg;
     endcase
   endfunction
 
+  // vs permission classes, the bit of a class is user * VS_RIGHT_CLASSES + right
+  localparam int unsigned VS_USER_U = 0;
+  localparam int unsigned VS_USER_S = 1;
+  localparam int unsigned VS_USER_S_SUM = 2;
+  localparam int unsigned VS_RIGHT_READ = 0;
+  localparam int unsigned VS_RIGHT_READ_EXEC = 1;
+  localparam int unsigned VS_RIGHT_EXEC = 2;
+  localparam int unsigned VS_RIGHT_WRITE = 3;
+
+  function automatic vs_need_t vs_need(access_e access, logic priv_s, logic sum, logic mxr,
+                                       logic hlvx);
+    int unsigned user;
+    int unsigned right;
+    user = !priv_s ? VS_USER_U : (sum && access != ACC_EXEC) ? VS_USER_S_SUM : VS_USER_S;
+    right = access == ACC_STORE ? VS_RIGHT_WRITE
+          : (access == ACC_EXEC || hlvx) ? VS_RIGHT_EXEC
+          : mxr ? VS_RIGHT_READ_EXEC : VS_RIGHT_READ;
+    return vs_need_t'(1) << (user * VS_RIGHT_CLASSES + right);
+  endfunction
+
+  // Each class is checked through vs_allows with an access that stands for it. An HLVX load
+  // stands for the execute right, because it needs X and follows the user rule of a load.
+  function automatic logic vs_need_allows(vs_need_t need, vs_perm_t perm);
+    logic allowed;
+    allowed = 1'b0;
+    for (int unsigned user = 0; user < VS_USER_CLASSES; user++) begin
+      for (int unsigned right = 0; right < VS_RIGHT_CLASSES; right++) begin
+        allowed |= need[user*VS_RIGHT_CLASSES+right]
+                && vs_allows(perm, right == VS_RIGHT_WRITE ? ACC_STORE : ACC_LOAD,
+                             user != VS_USER_U, user == VS_USER_S_SUM,
+                             right == VS_RIGHT_READ_EXEC, right == VS_RIGHT_EXEC);
+      end
+    end
+    return allowed;
+  endfunction
+
   // g-stage leaf permission, the u bit is a structural check
   function automatic logic g_allows(g_perm_t perm, access_e access, logic mxr, logic hlvx);
     unique case (access)

@@ -14,6 +14,7 @@ module dkt_walk
   input  walk_start_t                   start_i,
   output logic        [NUM_WALKERS-1:0] walker_free_o,
   output logic        [NUM_WALKERS-1:0] walker_attach_ok_o,
+  input  vs_need_t    [NUM_WALKERS-1:0] walker_need_i,
   output logic                          done_valid_o,
   input  logic                          done_ready_i,
   output walk_done_t                    done_o,
@@ -181,6 +182,7 @@ module dkt_walk
     .event_key_i   (key_q[event_pick]),
     .event_state_i (state_q[event_pick]),
     .event_resp_i  (resp_q[event_pick]),
+    .event_need_i  (walker_need_i[event_pick]),
     .ctx_state_i   (ctx_state_i),
     .wb_valid_o    (wb_valid),
     .wb_walker_o   (wb_walker),
@@ -348,6 +350,7 @@ module dkt_walk
             size: SIZE_4K,
             perm: '0,
             pbmt: '0,
+            global_map: vswc_resp_i.global_map,
             data: PTE_W'(vswc_resp_i.table_ppn)
         };
       end else if (gtlb_resp_valid_i && gtlb_resp_i.walker == WALKER_W'(w)) begin
@@ -359,6 +362,7 @@ module dkt_walk
             size: gtlb_resp_i.size,
             perm: gtlb_resp_i.perm,
             pbmt: gtlb_resp_i.pbmt,
+            global_map: 1'b0,
             data: PTE_W'(gtlb_resp_i.leaf_hit ? gtlb_resp_i.ppn : gtlb_resp_i.table_ppn)
         };
       end else if (beat) begin
@@ -370,6 +374,7 @@ module dkt_walk
             size: SIZE_4K,
             perm: '0,
             pbmt: '0,
+            global_map: 1'b0,
             data: r_i.data
         };
       end

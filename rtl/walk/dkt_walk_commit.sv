@@ -234,6 +234,7 @@ module dkt_walk_commit
       vswc_fill_q.vpn <= key.vpn & table_span_mask(record.vs_level);
       vswc_fill_q.level <= record.vs_level;
       vswc_fill_q.table_ppn <= record.host_ppn;
+      vswc_fill_q.global_map <= record.global_map;
 
       gtlb_fill_q.vmid_idx <= key.vmid_idx;
       gtlb_fill_q.g_epoch <= state.g_epoch;

@@ -87,6 +87,7 @@ package dkt_walk_pkg;
     page_size_e size;
     g_perm_t perm;
     logic [1:0] pbmt;
+    logic global_map;
     logic [PTE_W-1:0] data;
   } walker_resp_t;
 
@@ -102,6 +103,7 @@ package dkt_walk_pkg;
     page_size_e g_size;
     g_perm_t g_perm;
     logic [1:0] g_pbmt;
+    logic global_map;
   } fill_record_t;
 
   // functions take whole structs and read only some of their fields

@@ -14,6 +14,7 @@ module dkt_walk_step
   input walker_key_t                  event_key_i,
   input walker_state_t                event_state_i,
   input walker_resp_t                 event_resp_i,
+  input vs_need_t                     event_need_i,
 
   // only the epochs are recorded here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -42,6 +43,7 @@ module dkt_walk_step
   walker_key_t                  check_key_q;
   walker_state_t                check_state_q;
   walker_resp_t                 check_resp_q;
+  vs_need_t                     check_need_q;
   logic                         check_g_stage;
   logic                         check_read;
 
@@ -51,6 +53,7 @@ module dkt_walk_step
   walker_key_t                  decide_key_q;
   walker_state_t                decide_state_q;
   walker_resp_t                 decide_resp_q;
+  vs_need_t                     decide_need_q;
   pte_result_t                  decide_pte;
 
   walker_state_t                next_state;
@@ -73,6 +76,7 @@ module dkt_walk_step
       check_key_q    <= event_key_i;
       check_state_q  <= event_state_i;
       check_resp_q   <= event_resp_i;
+      check_need_q   <= event_need_i;
     end
   end
 
@@ -110,6 +114,7 @@ module dkt_walk_step
       decide_key_q    <= check_key_q;
       decide_state_q  <= check_state_q;
       decide_resp_q   <= check_resp_q;
+      decide_need_q   <= check_need_q;
     end
   end
 
@@ -177,6 +182,7 @@ module dkt_walk_step
 
       STEP_VSWC: begin
         if (resp.leaf_hit) begin
+          next_state.global_map = resp.global_map;
           next_state.vs_level = resp.level;
           next_state.read_word = vs_word(resp_ppn, key.vpn, resp.level);
           next_state.step = STEP_VS_READ;
@@ -307,6 +313,9 @@ module dkt_walk_step
           next_state.gpa_ppn = decide_pte.page;
           if (!g_active) begin
             next_state.host_ppn = decide_pte.page;
+          end else if (!vs_need_allows(decide_need_q, next_state.vs_perm)) begin
+            next_state.fault_point = FAULT_AT_VS_PERM;
+            next_state.fault_class = FAULT_PAGE;
           end else if (gpa_out_of_range(decide_pte.page, sv48x4)) begin
             next_state.fault_point = FAULT_AT_FINAL_G;
             next_state.fault_class = FAULT_GUEST_PAGE;
@@ -329,6 +338,8 @@ module dkt_walk_step
       next_state.vs_size = next_state.size;
     end
 
+    // a table record carries the g bits of the vs pointers down to its table
+    record.global_map = next_state.global_map;
     if (record_valid) begin
       next_state.log_count = state.log_count + 1'b1;
     end

@@ -44,6 +44,8 @@ module dkt_vswc
   logic hit_kept;
   logic [1:0] hit_level;
   logic [PPN_W-1:0] hit_table_ppn;
+  logic [VSWC_ENTRIES-1:0] global_entry;
+  logic hit_global;
   logic resp_valid_q;
   vswc_resp_t resp_q;
 
@@ -101,6 +103,8 @@ module dkt_vswc
       for (int index = 0; index < WC_LEVELS; index++) begin
         level_match[index][entry] = match[entry] && level == 2'(index);
       end
+
+      global_entry[entry] = entries[entry].global_map;
     end
   end
 
@@ -135,6 +139,14 @@ module dkt_vswc
                       && lookup_on_probe;
   assign hit_kept = hit && !lookup_killed && !lookup_probed;
 
+  // g bit of the entry that answers, whose level is the deepest match
+  dkt_any_match #(
+    .WIDTH(VSWC_ENTRIES)
+  ) u_hit_global (
+    .in_i (level_match[hit_level] & global_entry),
+    .any_o(hit_global)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resp_valid_q <= 1'b0;
@@ -146,6 +158,7 @@ module dkt_vswc
         resp_q.hit <= hit_kept;
         resp_q.level <= hit_kept ? hit_level : '0;
         resp_q.table_ppn <= hit_table_ppn;
+        resp_q.global_map <= hit_kept && hit_global;
       end
     end
   end
@@ -175,6 +188,7 @@ module dkt_vswc
     fill_entry.level = fill_i.level;
     fill_entry.vpn = fill_i.vpn & level_mask(fill_i.level);
     fill_entry.table_ppn = fill_i.table_ppn;
+    fill_entry.global_map = fill_i.global_map;
   end
 
   // Valid entries always carry the current epochs, because every epoch change comes with a

@@ -11,6 +11,7 @@ package dkt_wc_pkg;
     logic [1:0] level;
     logic [VPN_W-1:0] vpn;
     logic [PPN_W-1:0] table_ppn;
+    logic global_map;
   } vswc_entry_t;
 
   typedef struct packed {
