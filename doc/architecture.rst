@@ -384,7 +384,10 @@ both back. A walker has at most one event or request in flight, so its state
 is never read by the pipeline while it is being written.
 
 Each translated VS table address and the final guest page leave a record in
-the walker's fill log, five at most. A walk that ends without a structural
+the walker's fill log, five at most. A VS table record also holds the OR of
+the G bits of the VS pointers above its table, which its VS walk-cache entry
+keeps, so a walk that starts from that entry is global when a skipped pointer
+was. A walk that ends without a structural
 fault and unpoisoned is queued for the commit unit, which writes the records
 into the walk caches one at a time and then the combined entry into the L2.
 The walker is freed when its result has been taken on ``done`` and its commit
@@ -392,6 +395,25 @@ has ended. The commit unit serves one walker at a time. It takes a walker in
 one cycle, spends two on each record (whose walk-cache fills are offered
 together) and two on the L2 fill, so a walk of n records commits in 3 + 2n
 cycles and the L2 receives at most one fill every three cycles.
+
+A walk serves every miss of its page that the scheduler attaches to it, and
+the attached misses may differ in access type, privilege and the ``sum``,
+``mxr`` and HLVX bits. Each request falls in one of twelve classes of the
+VS-stage permission check, by its user rule (user mode, supervisor mode,
+supervisor mode with ``sum`` for a load or store) and by the right it needs
+(R, R or X, X, W with D). A miss slot keeps the class of its request in
+``need_q`` and adds the class of every follower that joins it, and dkt_wsched
+samples that mask through ``slot_need`` when it accepts the slot's miss. A
+pending entry gathers the masks of the slots placed on it, a walker starts
+with the mask of its entry and adds those of the misses that attach to it
+later, and dkt_walk passes the mask of the picked walker into the step
+pipeline with its event. When a two-stage walk reads a VS leaf that no class
+of the mask may use, the decide stage ends the walk with
+``FAULT_AT_VS_PERM``, so it reads no more than the VS walk, and the walk
+commits nothing. Every slot of the result checks its own request against the
+leaf's permissions and answers the page fault. A slot whose own check passes,
+because it joined after its walker's mask was read, walks again with
+``force_walk``, which dkt_sdn_relookup counts as its first forced walk.
 
 Walk restart
 ------------

@@ -471,7 +471,10 @@ faults, which are the same for every access:
 * An AXI read of a page-table entry answered SLVERR or DECERR.
 
 A walk that meets a structural fault fills nothing, walk caches included, so
-the next request for the page walks again.
+the next request for the page walks again. The same holds for a two-stage
+walk whose VS leaf fails the VS-stage permission check of every request it
+serves, which ends at that leaf without translating the final guest-physical
+address.
 
 Faults are reported in walk order:
 
