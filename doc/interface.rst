@@ -446,8 +446,9 @@ must keep the 16 entries of a 64 KiB Svnapot range identical, including the
 AXI response their reads get.
 
 A translation reached through a VS entry with G set, leaf or pointer (an S
-entry when ``virt`` is clear), serves every ASID of its VMID, or every host
-context. It never serves a context with ``virt`` set and vsatp bare. A global
+entry when ``virt`` is clear), is shared by every ASID of its VMID, or every
+host context, so that a lookup of any of them can hit the entry that its walk
+filled. It never serves a context with ``virt`` set and vsatp bare. A global
 range must be mapped alike in every address space that contains it, otherwise
 the answer may come from any of those mappings.
 
@@ -670,18 +671,18 @@ Fills
 
 Old answers after retirement
    The response of a fence becomes valid only after every response that the
-   fence covers and that was valid on a core port of an applying instance
-   when the fence took effect has been accepted. No core of an applying
-   instance accepts a response carrying a translation that the fence covered,
-   or a fault that follows from a covered entry (a permission fault computed
-   from the old leaf, for example), in or after the cycle in which the
-   fence's response is accepted, whatever the cycle in which that request
-   was handshaken. This holds for local fences and for the apply of a
-   broadcast fence in every instance, so a core that holds
-   ``core_resp_ready_i`` low delays the answer to every fence that takes
-   effect in its instance meanwhile, broadcast fences of other instances
-   included. A core must keep accepting translation responses while one of
-   its own fences is outstanding.
+   fence covers, a fault that follows from a covered entry included, and that
+   was valid on a core port of an applying instance when the fence took effect
+   has been accepted. No core of an applying instance accepts a response
+   carrying a translation that the fence covered, or a fault that follows from
+   a covered entry (a permission fault computed from the old leaf, for
+   example), in or after the cycle in which the fence's response is accepted,
+   whatever the cycle in which that request was handshaken. This holds for
+   local fences and for the apply of a broadcast fence in every instance, so a
+   core that holds ``core_resp_ready_i`` low delays the answer to every fence
+   that takes effect in its instance meanwhile, broadcast fences of other
+   instances included. A core must keep accepting translation responses while
+   one of its own fences is outstanding.
 
 Table changes
    Software may change a page-table entry only in a way that is made visible
@@ -837,10 +838,11 @@ order.
    * - A fence and a page-table read of a walk that it covers
      - A read already offered on AR stays offered until it is accepted, and
        its beat is accepted and discarded. The walk then reads again from its
-       root under the same id. A read first offered in t+3, one cycle after
-       the fence takes effect, may still belong to the covered attempt and is
-       treated in the same way. No read of the covered attempt is first
-       offered after t+3.
+       root under the same id. Walk-cache entries that the fence does not
+       cover may serve the new attempt. A read first offered in t+3, one
+       cycle after the fence takes effect, may still belong to the covered
+       attempt and is treated in the same way. No read of the covered attempt
+       is first offered after t+3.
    * - A fill and a fence of its page
      - The fill is dropped when its walk made a read in cycle t + 2 or
        earlier of the fence, and also when the L2 or the G-TLB accepts it in
@@ -931,8 +933,9 @@ order.
      - The walk that issued the read ends with an access fault, fills
        nothing, and answers every request attached to it with that fault.
        A walk reached by a covering fence that took effect while the read was
-       outstanding discards the beat and walks again instead. The next
-       request for the page walks again.
+       outstanding discards the beat and walks again instead. An error beat
+       accepted in cycle t + 2 of such a fence may give either, and the
+       choice is free. The next request for the page walks again.
    * - Reset with requests, reads or fences in flight
      - Everything in flight is abandoned and never answered (see Reset).
        Every array is empty after reset, so no translation cached before the

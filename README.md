@@ -361,7 +361,6 @@ fails on any error that its pattern does not match.
 | Walk commit serves one walker at a time | dkt_walk_commit writes the fill log of one walker at a time (`rtl/walk/dkt_walk_commit.sv`, line 102). A walk of n log records (at most 5) commits in 3 + 2n cycles, so the commit takes at most one L2 fill every three cycles and, while it writes records, up to three walk-cache fills every two cycles. A walker stays busy until its commit ends, but its response does not wait for the commit. In `random` (seed 1) the commit was busy in 6.9% of cycles (2,098 commits, MEASURE lines of `make test UNIT=dv/tb`), a walker waited for it in 0.6% of cycles, 0.69 cycles on average and 55 at most. In `bank_storm` (seed 1), which has no figure above, it was busy in 19.1% of cycles (20,665 commits) and a walker waited 1.98 cycles on average and 107 at most. No measured figure above is limited by it. In `l2_hit_latency` and `walk_reads` (seed 1) no walker waited for it. |
 | Walk result not yet in the L2 after its response | A walk answers its requests before its fills are written. The walk commit offers a walk's L2 fill only after the walk-cache records of its fill log (`rtl/walk/dkt_walk_commit.sv`, line 158) and serves one walker at a time (line 102). A miss of the page before the fill is written finds no L2 entry, and because the walk scheduler attaches no miss to a walker whose result has been taken (`rtl/wsched/dkt_wsched.sv`, line 136), it starts a new walk, which reads only the leaf when earlier commits have warmed the walk caches. No fill is lost and no answer is wrong. In `walk_fill_kept` (seed 1, `make test UNIT=dv/tb`), a lookup from another core 0 or 2 cycles after the response of a lone walk walked again in 8 of 8 cases and none did from 4 cycles on. After a walk beside two merged walks of a neighbouring page it walked again in 16 of 20 cases at 0 to 16 cycles, in 5 of 12 at 20 to 28 cycles and in none from 32 cycles on. Most of these walks made one read and answered in 35 or 36 cycles, the slowest made two reads and took 43 cycles, and every lookup 200 cycles after the response hit in 7 cycles. Offering the L2 fill before the records, with the commit still taking 3 + 2n cycles, removed the lone-walk case and every repeated walk from 20 cycles on in a copy of the RTL. It was not made because the RTL is held for the release checks. |
 | Seed sweeps of the fence tests | After the fix of the held-response watch, `fence_stall_random` and `bcast_stall` were to run on 1,000 new seeds each and `fence_random` and `bcast_random` on 200 each, outside `make test`. Three sweeps reached 357, 476 (and 24 run by hand), 133 and 152 seeds, and every seed passed or is in the test list and passes (`doc/verification.rst`, Seed sweeps of the held-response tests). A seed takes about 50 s of an idle CPU at the full sizes, so the remaining 1,258 seeds need about 21 CPU hours. |
-| Two meeting points without a stated outcome | `doc/interface.rst` does not say whether an AXI error beat accepted in exactly the cycle in which a covering fence takes effect (t+2) gives an access fault or a restart of the walk. `meet_error_restart` places the beat only after t+2. It also does not say whether the answer of a fence waits for a held response that carries a fault computed from a covered entry, and the held-response checks judge only translations that succeed. |
 | Review findings not applied | These findings of a reading of every line of `rtl/` were not applied: the L1 refill check against address probes (`rtl/l1/dkt_l1_slots.sv`, line 379) ignores whether the fill is global and drops more refills than it needs to, never fewer; dkt_scrub registers its urgency input once more after dkt_ctx, one cycle of delay; dkt_walk_commit reads one row past its fill log on a walk of five records, whose value is never used but is unknown in simulation; and names, widths, comments and assertion-only logic in several units. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
 
