@@ -141,10 +141,11 @@ until the response port takes it, which can be after up to nine other
 responses of that core, and a miss until one of the eight miss slots of the
 slice is free. A translation leaves the first stage before it is answered, so
 ready for a translation rises at most one cycle after the response bound of
-the translation in the first stage has run out. It is therefore never low for
-longer than the response bound, under the bound's conditions and without the
-cycles that the bound leaves out. Ready for a fence is the grant of the fence
-unit, and the wait for it is bounded under Fence admission.
+the translation in the first stage, with its growth for fences, has run out.
+It is therefore never low for longer than that bound, under the bound's
+conditions and without the cycles that the bound leaves out. Ready for a fence
+is the grant of the fence unit, and the wait for it is bounded under Fence
+admission.
 
 Request ids are per core. A core must not offer an id that is still
 outstanding, that is, handshaken and not yet answered by an accepted
@@ -403,15 +404,127 @@ Response bound
    A request is answered exactly once. While memory accepts every read
    address and returns its data within M cycles of the cycle in which the
    address is first offered, a request is answered within
-   4 x 24 x (M + 8) + 256 cycles of its handshake, not counting the cycles in
-   which a core holds a response back (``core_resp_valid_o`` high and
+   B = 18,598 x M + 427,720 cycles of its handshake, not counting the cycles
+   in which a core holds a response back (``core_resp_valid_o`` high and
    ``core_resp_ready_i`` low). For a translation and a local fence these are
    the cycles of the cores of the request's own instance. For a broadcast
    fence they are the cycles of every core of the tree, because its answer
    waits for the responses held in each instance that applies it (see Old
-   answers after retirement). The bound grows by one walk time of
-   24 x (M + 8) cycles for every fence that covers the request and takes
-   effect while it is being walked.
+   answers after retirement). The bound grows by F = 6,341 x M + 144,079
+   cycles for every fence that takes effect in the request's instance while
+   the request is outstanding (for a broadcast fence, in any instance of the
+   tree). Every fence counts, whether or not it covers the request,
+   because a fence that restarts the walks or lookups ahead of a request
+   delays it as much as one that covers it. At M = 8, B is 576,504 cycles and
+   F is 194,807.
+
+   B and F take the worst case at every shared resource at once, so the
+   latencies measured under load lie far below them. They are built from the
+   terms below, with the sizes of ``dkt_pkg`` (16 walkers, 8 miss slots per
+   slice, a pending queue of 16 entries and 4 miss lanes) and the AGE_LIMIT
+   of 8 cycles of the L2 banks and the G-TLB.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 20 20 60
+
+      * - Term
+        - Cycles
+        - Derivation
+      * - Event
+        - 19
+        - The step pipeline takes one event per cycle in rotation among the
+          16 walkers. A start, walk-cache answer or R beat waits behind at
+          most 15 other events, and the next request is written 3 cycles
+          after the pick.
+      * - Read step R
+        - 17 x M + 19
+        - The AR register is loaded in rotation, and each read holds it
+          until it is accepted, at most M cycles after its first offer. A
+          read is therefore first offered at most 16 x M cycles after it is
+          requested. Its beat follows within M, and then one event.
+      * - VS walk-cache step V
+        - 36
+        - One request per cycle in rotation (16), the answer one cycle later
+          and one event.
+      * - G-TLB step G
+        - 1,197
+        - At most 20 lookups go ahead of one (the four lookup slots, the
+          request register and one more of each other walker). Each reads up
+          to four G leaf sizes. Behind probes, fills and urgent scrub sets a
+          lookup read gets the RAM at least every 13 cycles (8 of aging, then
+          an aged fill and an aged scrub set, each followed by a closed guard
+          cycle). With 4 cycles between lookups this gives
+          21 x (4 x 13 + 4), then 2 cycles to the answer and one event.
+      * - Walk attempt W
+        - 408 x M + 6,513
+        - A cold Sv48-over-Sv48x4 walk has the most steps. Its start event,
+          one VS walk-cache step, five G-TLB steps and 24 read steps are
+          followed by at most 17 cycles at the done register
+          (24 R + 5 G + V + 19 + 17).
+      * - Restart delay D
+        - 17 x M + 1,252
+        - A poisoned walker restarts at its next read, or ends, after at
+          most one VS walk-cache step, one G-TLB step and one read step
+          (R + V + G).
+      * - Commit wait
+        - 2,416
+        - A commit writes up to five log records and the L2 fill. Each waits
+          at most 23 cycles for its array (two aged RAM operations) and 2
+          cycles in the commit unit, so a commit takes at most
+          1 + 6 x 25 = 151 cycles. The commit unit serves the 16 walkers in
+          rotation (16 x 151).
+      * - L2 lookup
+        - 467
+        - The L2 request register of a slice serves its eight miss slots in
+          rotation, and each lookup holds the L2 front until every bank that
+          it needs has granted it. A bank grants a waiting lookup within 56
+          cycles (8 of aging, then at most eight aged lookups in rotation,
+          each behind an aged fill and an aged scrub set with a closed guard
+          cycle after each). This gives 8 x (56 + 2), and 3 cycles to the
+          collector.
+      * - Walk starts ahead
+        - 83
+        - A miss waits behind the miss in its lane register and at most 15
+          other misses of the two slices that share its lane. While the
+          pending queue is full each of them, and the miss itself, can be
+          passed by 3 misses of the other lanes. The queue holds at most 16
+          entries and starts the oldest first (16 + 16 x 4 + 3). The 84
+          starts, its own included, take at most six rounds of the 16
+          walkers.
+      * - Miss path P
+        - 2,958 x M + 68,151
+        - The L2 lookup, one start per cycle, six rounds of the longest time
+          for which a walker stays busy with one walk (D + W + 2,416), the
+          miss's own attempt and the result broadcast
+          (467 + 84 + 6 x (D + W + 2,416) + W + 1).
+      * - Miss slot L
+        - 5,916 x M + 136,314
+        - A slot can need a second, forced walk without any fence, and its
+          response can wait for 9 others at the port (2 P + 12).
+      * - F
+        - 6,341 x M + 144,079
+        - A fence restarts a walk (D), which then takes a whole attempt (W),
+          and a miss slot that the fence marked discards the result, even a
+          clean one of the restarted attempt, and looks up again behind full
+          queues (L). This gives D + W + L.
+      * - B
+        - 18,598 x M + 427,720
+        - A translation can find a translation in the first stage and one in
+          the second ahead of it, and every miss slot of its slice taken. A
+          slot taken before the handshake frees within F + 16 cycles, because
+          an earlier fence may have marked it and its refill can wait 16
+          cycles. A context resolve on a full table waits no longer than
+          that for an entry to be released, plus two urgent sweeps
+          (2 x 1,542) while epoch floors block every free entry, and 8 cycles
+          for each of the eight slices in rotation. Only one of the two
+          resolves waits that long. This gives
+          2 x (F + 16) + 2 x 1,542 + 2 x 64 + L + 4.
+
+   The restart hold stops the fences of the cores once a walk has been
+   restarted, or a translation looked up again, RESTART_LIMIT (2) times, so
+   beyond that only the fences that pass the hold can reach it (see Restart
+   hold).
 
 Translation
 -----------
@@ -793,12 +906,13 @@ Restart hold
    links without delay. A fall travels the same way.
 
    While every core of the tree accepts its responses, the hold falls once
-   every translation that raised it has been answered, which is within the
-   response bound of that translation. The bound grows by one walk time for
-   each covering fence that takes effect while the hold is high. Such a
-   fence can only be one taken before the hold reached its instance, the
-   retry of a parked fence, or the apply of a broadcast fence already in the
-   tree (at most 16 open per instance), so the number of them is bounded.
+   every translation that raised it has been answered. Such a translation
+   already holds its miss slot, so in the instance that raised the hold this
+   is at most F cycles after the rise (see Response bound), grown by F for
+   every fence that takes effect there while the hold is high. Those fences
+   can only be ones taken before the hold reached their instance, retries of
+   parked fences, or applies of broadcast fences already in the tree (at most
+   16 open per instance), so their number is bounded.
 
 Requests that meet
 ------------------

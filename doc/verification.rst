@@ -25,7 +25,11 @@ rates, random response backpressure and out-of-order matching by id, and an
 AXI read slave with random latency, random AR and R backpressure, and SLVERR
 and DECERR taken from the model's error map. The scoreboard checks every
 response field against the model, and that every request is answered exactly
-once within the response bound of the interface specification.
+once within 4 x 24 x (M + 8) + 256 cycles, where M is the longest time from
+address to data that the AXI slave is set up for (the rule monitors take M
+from the run, see Interface rule monitors). This figure is far tighter than
+the response bound of the interface specification at every M, and the
+response bound in this plan means this figure.
 
 Port checks
 ~~~~~~~~~~~
@@ -1053,8 +1057,9 @@ the model run on the netlist as on the RTL.
 The bounds take M from the run itself, as the longest time from the first
 offer of a read on AR to its beat becoming valid, a read still waiting
 counting with its age. A walk time is 24 x (M + 8) cycles, and the response
-bound is four walk times plus 256. Cycles in which a core holds a response
-back are not counted, in the tree those of any instance.
+bound is four walk times plus 256, both tighter than the figures of the
+interface specification. Cycles in which a core holds a response back are not
+counted, in the tree those of any instance.
 
 .. list-table::
    :header-rows: 1
@@ -1303,16 +1308,17 @@ arrival, and the rule that both children get an apply in one cycle uses the
 departure. A reset of the tree drops every fence, tag, credit count and
 hold level that the checker holds.
 
-Each instance checks the response bound for every request it has accepted.
-The bound grows by one walk time for every fence that takes effect in that
+Each instance checks the response bound for every request it has accepted. The
+bound grows by one walk time for every fence that takes effect in that
 instance while the request is outstanding and matches its context: its own
-fences from their handshake, and the applies of other instances from the
-cycle they reach it (at the root, from the cycle it sends them). The page of
-an address fence and the global bit are not compared, and a fence is counted
-even while the request is queued, so the count can only be larger than the
-one that the interface names. The report lists every request that waited
-longer than the bound without growth, with its covering fences and the
-cycle of the last one.
+fences from their handshake, and the applies of other instances from the cycle
+they reach it (at the root, from the cycle it sends them). The page of an
+address fence and the global bit are not compared, and a fence is counted even
+while the request is queued, so every fence that covers the request is
+counted. Fences of other contexts are not, although the interface's bound
+grows for them as well, so the check is tighter than the interface at every M.
+The report lists every request that waited longer than the bound without
+growth, with its covering fences and the cycle of the last one.
 
 Every tree test also checks the rule on old answers after retirement from
 the core ports alone (``tb_tree_held_check``). In the cycle in which a fence
