@@ -1891,7 +1891,17 @@ Unit testbenches
        which this testbench does not model. backpressure fails when no fence
        stops a commit in progress (on seed 8 a fence stops the commits of 13
        walks, and 9 of them answer with ``no_fill`` after one to three
-       fills).
+       fills). Every other test drives ``walker_need_i`` with every class
+       set. In vs_need each walker gets the classes of one to four random
+       requests, and a two-stage walk whose VS leaf passes none of them in
+       the testbench's own permission check must end at the leaf with
+       FAULT_AT_VS_PERM, read nothing after it and fill nothing. A walker's
+       classes change only before its first step or after its result, each
+       time to a set with the other outcome. In vswc_global the VS pointers
+       carry G at random levels and the VS walk cache answers with the
+       entry's global bit or a random one. Every VS walk-cache fill and L2
+       fill must carry the OR of the answer's bit and the G bits of the VS
+       entries read below it.
    * - dv/unit/sdn
      - Four fence units joined as a tree with delayed credits: every fence
        kind, parked retries, probes, broadcasts from every instance, the

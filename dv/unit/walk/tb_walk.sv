@@ -74,6 +74,7 @@ module tb_walk;
     int size;
     g_perm_t perm;
     logic [1:0] pbmt;
+    bit global_map;
     logic [63:0] data;
     bit error;
     longint cycle;
@@ -121,6 +122,7 @@ module tb_walk;
     logic [PPN_W-1:0] final_gppn;
     logic [PPN_W-1:0] vs_tables[4];
     bit vs_table_seen[4];
+    bit vs_table_global[4];
   } ref_t;
 
   typedef struct {
@@ -138,6 +140,7 @@ module tb_walk;
     logic [VPN_W-1:0] vpn;
     int level;
     logic [PPN_W-1:0] ppn;
+    bit global_map;
   } vswc_entry_t;
 
   typedef struct {
@@ -162,6 +165,7 @@ module tb_walk;
     int size;
     g_perm_t perm;
     logic [1:0] pbmt;
+    bit global_map;
   } cache_answer_t;
 
   typedef struct {
@@ -175,6 +179,17 @@ module tb_walk;
     int ctx;
     logic [VPN_W-1:0] vpn;
   } mapping_t;
+
+  // one request that a walk serves, as the vs permission check sees it
+  typedef struct {
+    access_e access;
+    bit priv_s;
+    bit sum;
+    bit mxr;
+    bit hlvx;
+  } need_request_t;
+
+  typedef need_request_t request_list_t[$];
 
   logic clk;
   logic rst_n;
@@ -190,6 +205,7 @@ module tb_walk;
   walk_start_t start;
   logic [NW-1:0] walker_free;
   logic [NW-1:0] walker_attach_ok;
+  vs_need_t [NW-1:0] walker_need;
   logic done_valid;
   logic done_ready;
   walk_done_t done;
@@ -239,6 +255,7 @@ module tb_walk;
     .start_i           (start),
     .walker_free_o     (walker_free),
     .walker_attach_ok_o(walker_attach_ok),
+    .walker_need_i     (walker_need),
     .done_valid_o      (done_valid),
     .done_ready_i      (done_ready),
     .done_o            (done),
@@ -314,6 +331,7 @@ module tb_walk;
   int gtlb_mode = 0;
   int cache_hit_pct = 50;
   int window_size = -1;
+  bit vswc_global_random = 0;
 
   localparam int CACHE_RANDOM = 0;
   localparam int CACHE_MISS = 1;
@@ -348,6 +366,12 @@ module tb_walk;
   int gtlb_implicit_faults;
   int fills_seen[4];
   int shadows_running;
+  int dones_of[NW];
+  int global_answers[4][2];
+  int global_fills[4][2];
+  int l2_global_fills[2];
+  int global_by_answer;
+  int global_by_entries;
 
   //--------------------------------------------------------------------------
   // memory and page tables
@@ -552,6 +576,78 @@ module tb_walk;
     return size == SZ_512G ? SZ_1G : size;
   endfunction
 
+  // vs permission model
+  bit every_class[NW];
+  request_list_t need_requests[NW];
+  request_list_t all_requests;
+
+  function automatic request_list_t every_request();
+    request_list_t list;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int flags = 0; flags < 16; flags++) begin
+        need_request_t request;
+        request.access = access_e'(kind);
+        request.priv_s = flags[0];
+        request.sum = flags[1];
+        request.mxr = flags[2];
+        request.hlvx = flags[3];
+        if (request.hlvx && request.access != ACC_LOAD) continue;
+        list.push_back(request);
+      end
+    end
+    return list;
+  endfunction
+
+  function automatic bit vs_request_allows(need_request_t request, vs_perm_t perm);
+    /*verilator no_inline_task*/
+    if (!request.priv_s && !perm.u) return 0;
+    if (request.priv_s && perm.u && (request.access == ACC_EXEC || !request.sum)) return 0;
+    case (request.access)
+      ACC_STORE: return perm.w && perm.d;
+      ACC_EXEC:  return perm.x;
+      default:   return request.hlvx ? perm.x : perm.r || (request.mxr && perm.x);
+    endcase
+  endfunction
+
+  function automatic bit requests_allow(request_list_t requests, vs_perm_t perm);
+    foreach (requests[i]) begin
+      if (vs_request_allows(requests[i], perm)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit vs_leaf_allows(int w, vs_perm_t perm);
+    return requests_allow(every_class[w] ? all_requests : need_requests[w], perm);
+  endfunction
+
+  // Class bit of a request on walker_need_i. A fetch with sum set counts as plain supervisor,
+  // because sum never opens a u page to a fetch.
+  function automatic vs_need_t need_class(need_request_t request);
+    /*verilator no_inline_task*/
+    int user;
+    int right;
+    if (!request.priv_s) user = dkt_pte_pkg::VS_USER_U;
+    else if (request.sum && request.access != ACC_EXEC) user = dkt_pte_pkg::VS_USER_S_SUM;
+    else user = dkt_pte_pkg::VS_USER_S;
+    case (request.access)
+      ACC_STORE: right = dkt_pte_pkg::VS_RIGHT_WRITE;
+      ACC_EXEC:  right = dkt_pte_pkg::VS_RIGHT_EXEC;
+      default: begin
+        if (request.hlvx) right = dkt_pte_pkg::VS_RIGHT_EXEC;
+        else if (request.mxr) right = dkt_pte_pkg::VS_RIGHT_READ_EXEC;
+        else right = dkt_pte_pkg::VS_RIGHT_READ;
+      end
+    endcase
+    return vs_need_t'(1) << (user * VS_RIGHT_CLASSES + right);
+  endfunction
+
+  function automatic vs_need_t need_mask(request_list_t requests);
+    vs_need_t mask;
+    mask = '0;
+    foreach (requests[i]) mask |= need_class(requests[i]);
+    return mask;
+  endfunction
+
   // second stage of the reference, from the root
   function automatic gref_t g_reference(int vmid, logic [PPN_W-1:0] gppn);
     gref_t result;
@@ -630,8 +726,9 @@ module tb_walk;
     t.gpa = {final_gppn, 12'h0};
   endfunction
 
-  // full reference translation from the roots, walk caches not involved
-  function automatic ref_t translate(int ctx, logic [VPN_W-1:0] vpn);
+  // Full reference translation from the roots, walk caches not involved. With a walker, a vs leaf
+  // of a two-stage walk is also checked against the requests that walker serves.
+  function automatic ref_t translate(int ctx, logic [VPN_W-1:0] vpn, int walker = -1);
     ref_t t;
     int vmid;
     int vs_levels;
@@ -680,6 +777,7 @@ module tb_walk;
         end
         t.vs_tables[level] = host;
         t.vs_table_seen[level] = 1;
+        t.vs_table_global[level] = t.global_map;
         pte = mem_read(word_of(host, table_index(PPN_W'(vpn), level, 0)));
         if (pte_bad(pte, level, 0)) begin
           t.point = FAULT_AT_VS;
@@ -703,6 +801,11 @@ module tb_walk;
     end
 
     t.final_gppn = final_gppn;
+    if (g_active && vs_active && walker >= 0 && !vs_leaf_allows(walker, t.vs_perm)) begin
+      t.point = FAULT_AT_VS_PERM;
+      t.fault_class = FAULT_PAGE;
+      return t;
+    end
     if (g_active) begin
       if (gpa_beyond(final_gppn, g_levels)) begin
         final_g_fault(t, final_gppn);
@@ -1247,9 +1350,10 @@ module tb_walk;
         if (vswc_entries[candidates[i]].level < vswc_entries[pick].level) pick = candidates[i];
       end
     end
-    a.hit   = 1;
+    a.hit = 1;
     a.level = vswc_entries[pick].level;
-    a.ppn   = vswc_entries[pick].ppn;
+    a.ppn = vswc_entries[pick].ppn;
+    a.global_map = vswc_global_random ? coin() : vswc_entries[pick].global_map;
     return a;
   endfunction
 
@@ -1331,9 +1435,10 @@ module tb_walk;
     return ctx;
   endfunction
 
-  function automatic string vswc_text(int level, logic [VPN_W-1:0] vpn, logic [PPN_W-1:0] ppn);
+  function automatic string vswc_text(int level, logic [VPN_W-1:0] vpn, logic [PPN_W-1:0] ppn,
+                                      bit global_map);
     /*verilator no_inline_task*/
-    return $sformatf("vswc level %0d vpn %h table %h", level, vpn, ppn);
+    return $sformatf("vswc level %0d vpn %h table %h global %0d", level, vpn, ppn, global_map);
   endfunction
 
   function automatic string gtlb_text(logic [GPPN_W-1:0] gppn, int size, logic [PPN_W-1:0] ppn,
@@ -1385,7 +1490,9 @@ module tb_walk;
         a.hit = vswc_resp.hit;
         a.level = int'(vswc_resp.level);
         a.ppn = vswc_resp.table_ppn;
+        a.global_map = vswc_resp.global_map;
         a.cycle = cycle;
+        if (vswc_resp.hit) global_answers[a.level][a.global_map]++;
         answer_q[int'(vswc_resp.walker)].push_back(a);
         answers_of[int'(vswc_resp.walker)]++;
       end
@@ -1447,8 +1554,10 @@ module tb_walk;
         e.vpn = vswc_fill.vpn;
         e.level = int'(vswc_fill.level);
         e.ppn = vswc_fill.table_ppn;
+        e.global_map = vswc_fill.global_map;
         vswc_entries.push_back(e);
-        record_fill(FILL_VSWC, vswc_text(e.level, e.vpn, e.ppn));
+        global_fills[e.level][e.global_map]++;
+        record_fill(FILL_VSWC, vswc_text(e.level, e.vpn, e.ppn, e.global_map));
       end
       if (gtlb_fill_valid && gtlb_fill_ready) begin
         gref_t g;
@@ -1563,6 +1672,7 @@ module tb_walk;
             else split_vs_pending[ctx]--;
           end
         end
+        l2_global_fills[l2_fill.data.global_map]++;
         record_fill(FILL_L2, l2_text(l2_fill));
       end
 
@@ -1577,6 +1687,7 @@ module tb_walk;
         o.epoch_now.vs_epoch = vs_epoch[ctx_vmid[walks[int'(done.walker)].ctx]];
         o.epoch_now.ctx_epoch = ctx_epoch[walks[int'(done.walker)].ctx];
         obs_q[int'(done.walker)].push_back(o);
+        dones_of[int'(done.walker)]++;
       end
       for (int w = 0; w < NW; w++) begin
         if (walker_free[w] && !free_previous[w] && walk_active[w]) free_q[w].push_back(cycle);
@@ -1600,7 +1711,13 @@ module tb_walk;
         $display("%0d r w%0d data %h resp %0d", cycle, r_beat.id, r_beat.data, r_beat.resp);
       if (vswc_req_valid && vswc_req_ready) $display("%0d vswc req w%0d", cycle, vswc_req.walker);
       if (vswc_resp_valid)
-        $display("%0d vswc resp w%0d hit %0d", cycle, vswc_resp.walker, vswc_resp.hit);
+        $display(
+            "%0d vswc resp w%0d hit %0d global %0d",
+            cycle,
+            vswc_resp.walker,
+            vswc_resp.hit,
+            vswc_resp.global_map
+        );
       if (gtlb_req_valid && gtlb_req_ready)
         $display("%0d gtlb req w%0d gppn %h", cycle, gtlb_req.walker, gtlb_req.gppn);
       if (gtlb_resp_valid)
@@ -1681,6 +1798,7 @@ module tb_walk;
           vswc_resp.hit = vswc_answers[i].hit;
           vswc_resp.level = 2'(vswc_answers[i].level);
           vswc_resp.table_ppn = vswc_answers[i].ppn;
+          vswc_resp.global_map = vswc_answers[i].global_map;
           vswc_answers.delete(i);
           break;
         end
@@ -1793,7 +1911,11 @@ module tb_walk;
   int region_before[NW];
   longint hit_cycles[NW][$];
   bit error_seen[NW];
-  bit cache_start[NW];
+  bit vswc_start[NW];
+  int vswc_start_level[NW];
+  bit vswc_start_global[NW];
+  bit pointers_global[NW];
+  bit leaf_global[NW];
   string expected_fills[NW][$];
   int expected_reads[NW];
 
@@ -1986,7 +2108,6 @@ module tb_walk;
       end
       return;
     end
-    cache_start[w] |= a.table_hit;
     level = a.table_hit ? a.level : root;
     table_ppn = a.table_hit ? a.ppn : vm_g_root[vmid];
     descended = 0;
@@ -2099,7 +2220,9 @@ module tb_walk;
     vs_pbmt = 0;
     g_pbmt = 0;
     expected_fills[w].delete();
-    cache_start[w] = 0;
+    vswc_start[w] = 0;
+    pointers_global[w] = 0;
+    leaf_global[w] = 0;
     level = vs_levels - 1;
     region_now[w] = walk_region(w, 0, 0, level);
     region_before[w] = region_now[w];
@@ -2110,7 +2233,10 @@ module tb_walk;
       next_answer(w, generation, OBS_VSWC, a, gone);
       if (gone) return;
       if (a.hit) begin
-        cache_start[w] = 1;
+        vswc_start[w] = 1;
+        vswc_start_level[w] = a.level;
+        vswc_start_global[w] = a.global_map;
+        t.global_map = a.global_map;
         level = a.level;
         table_host = a.ppn;
       end else begin
@@ -2118,7 +2244,8 @@ module tb_walk;
                       gone);
         if (restart || gone || stop) return;
         if (g_active) begin
-          expected_fills[w].push_back(vswc_text(level, VPN_W'(vpn) & span_mask(level), table_host));
+          expected_fills[w].push_back(
+              vswc_text(level, VPN_W'(vpn) & span_mask(level), table_host, t.global_map));
         end
       end
       region_now[w] = walk_region(w, 0, 0, level);
@@ -2136,13 +2263,16 @@ module tb_walk;
         end
         t.global_map |= pte[5];
         if (!pte_is_leaf(pte)) begin
+          pointers_global[w] |= pte[5];
           level--;
           region_now[w] = walk_region(w, 0, 0, level);
           vs_table_host(w, generation, pte_ppn(pte), level, t, table_host, stop, restart, gone);
           if (restart || gone || stop) return;
-          expected_fills[w].push_back(vswc_text(level, VPN_W'(vpn) & span_mask(level), table_host));
+          expected_fills[w].push_back(
+              vswc_text(level, VPN_W'(vpn) & span_mask(level), table_host, t.global_map));
           continue;
         end
+        leaf_global[w] = pte[5];
         t.vs_size = pte_size(pte, level);
         t.vs_perm = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], d: pte[7]};
         vs_pbmt = pte[62:61];
@@ -2154,7 +2284,13 @@ module tb_walk;
       final_gppn = vpn;
     end
 
+    // the vs check of the leaf, made only when a g stage follows
     t.final_gppn = final_gppn;
+    if (g_active && vs_active && !vs_leaf_allows(w, t.vs_perm)) begin
+      t.point = FAULT_AT_VS_PERM;
+      t.fault_class = FAULT_PAGE;
+      return;
+    end
     if (g_active) begin
       if (gpa_beyond(final_gppn, g_levels)) begin
         final_g_fault(t, final_gppn);
@@ -2201,6 +2337,7 @@ module tb_walk;
       if (t.point == FAULT_AT_FINAL_G) begin
         bad |= result.data.vs_perm != t.vs_perm || result.gppn != t.final_gppn;
       end
+      if (t.point == FAULT_AT_VS_PERM) bad |= result.data.vs_perm != t.vs_perm;
     end else begin
       bad |= result.data.ppn != (t.host & ~low_mask(t.size)) || int'(result.data.size) != t.size;
       bad |= int'(result.data.vs_size) != t.vs_size || result.data.vs_perm != t.vs_perm;
@@ -2331,6 +2468,10 @@ module tb_walk;
         no_fill_allowed = 1;
     end
     check_result(w, t, o.result, no_fill_expected, no_fill_allowed);
+    if (t.point == FAULT_AT_NONE && t.global_map && !leaf_global[w]) begin
+      if (!pointers_global[w]) global_by_answer++;
+      else if (!(vswc_start[w] && vswc_start_global[w])) global_by_entries++;
+    end
     result_of[w] = o.result;
     result_cycle_of[w] = o.first_valid;
     walks_done++;
@@ -2346,8 +2487,10 @@ module tb_walk;
 
     // the walk without caches must agree when nothing was injected or changed on the way
     if (!poisoned(w) && !error_seen[w] && table_version == start_version[w]) begin
-      full = translate(walks[w].ctx, walks[w].vpn);
-      if (cache_start[w]) full.global_map = t.global_map;
+      full = translate(walks[w].ctx, walks[w].vpn, w);
+      // a cache answer whose global bit was drawn at random does not follow the tables
+      if (vswc_start[w] && vswc_start_global[w] != full.vs_table_global[vswc_start_level[w]])
+        full.global_map = t.global_map;
       if (full.point != t.point || (t.point == FAULT_AT_NONE && (full.host != t.host
           || full.size != t.size || full.vs_perm != t.vs_perm || full.g_perm != t.g_perm
           || full.pbmt != t.pbmt || full.global_map != t.global_map))) begin
@@ -3096,7 +3239,6 @@ module tb_walk;
     if (restart_due) begin
       check_result(w, new_tables, result_of[w], 0, 0);
     end else begin
-      if (mode == CACHE_DEEPEST) old_tables.global_map = result_of[w].data.global_map;
       check_result(w, old_tables, result_of[w], 1, 1);
       if (fills_of[w] != 0) begin
         fail($sformatf(
@@ -3520,6 +3662,344 @@ module tb_walk;
     if (after_hits == 0) fail("no fence landed after a result was presented");
   endtask
 
+  // vs leaf rights r, rw, x, rx or rwx, with u and d at random
+  function automatic logic [63:0] random_vs_rights(logic [63:0] pte);
+    /*verilator no_inline_task*/
+    int rights;
+    rights = $urandom_range(0, 4);
+    pte[1] = rights != 2;
+    pte[2] = rights == 1 || rights == 4;
+    pte[3] = rights >= 2;
+    pte[4] = coin();
+    pte[7] = coin();
+    return pte;
+  endfunction
+
+  function automatic bit vs_leaf_entry(int ctx, logic [VPN_W-1:0] vpn, output path_entry_t leaf);
+    path_entry_t path[$];
+    walk_path(ctx, vpn, path);
+    for (int i = path.size() - 1; i >= 0; i--) begin
+      if (path[i].g_stage) continue;
+      leaf = path[i];
+      return pte_is_leaf(mem_read(path[i].word));
+    end
+    return 0;
+  endfunction
+
+  function automatic vs_perm_t perm_of(logic [63:0] pte);
+    /*verilator no_inline_task*/
+    return '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], d: pte[7]};
+  endfunction
+
+  function automatic need_request_t random_request();
+    need_request_t request;
+    request.access = access_e'($urandom_range(0, 2));
+    request.priv_s = coin();
+    request.sum = coin();
+    request.mxr = coin();
+    request.hlvx = request.access == ACC_LOAD && $urandom_range(0, 2) == 0;
+    return request;
+  endfunction
+
+  // requests that all fail, or all pass, on a leaf
+  function automatic request_list_t requests_with(vs_perm_t perm, bit allowed, int count);
+    request_list_t matching;
+    request_list_t picked;
+    foreach (all_requests[i]) begin
+      if (vs_request_allows(all_requests[i], perm) == allowed) matching.push_back(all_requests[i]);
+    end
+    for (int i = 0; i < count && matching.size() != 0; i++) begin
+      picked.push_back(matching[$urandom_range(0, matching.size()-1)]);
+    end
+    return picked;
+  endfunction
+
+  function automatic int free_walker();
+    int candidates[$];
+    for (int i = 0; i < NW; i++) begin
+      if (walker_free[i] && !walk_active[i]) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(0, candidates.size()-1)];
+  endfunction
+
+  localparam int NEED_HELD = 0;
+  localparam int NEED_BEFORE_STEP = 1;
+  localparam int NEED_AFTER_DONE = 2;
+
+  // Random need masks against random vs leaf rights. A walker's mask is changed only before
+  // the first step of its walk or after its result, so the leaf step sees exactly one mask.
+  task automatic test_vs_need(int batches);
+    int walked_contexts[$];
+    int outcome_cover[CTX_ENTRIES][2];
+    int timing_cover[3][2];
+    int single_stage_fails;
+    int nested_faults;
+    int nested_walks;
+    vs_need_t classes_seen;
+    walked_contexts = every_context();
+    single_stage_fails = 0;
+    classes_seen = '0;
+    outcome_cover = '{default: '{default: 0}};
+    timing_cover = '{default: '{default: 0}};
+
+    for (int batch = 0; batch < batches; batch++) begin
+      int batch_walkers[$];
+      int walks_wanted;
+      int timing[NW];
+      int dones_before[NW];
+      bit late_pending[NW];
+      vs_need_t decoy[NW];
+      bit expect_fault[NW];
+      int reads_due[NW];
+      bit cold;
+
+      vswc_mode = $urandom_range(0, 2);
+      gtlb_mode = $urandom_range(0, 2);
+      cold = vswc_mode == CACHE_MISS && gtlb_mode == CACHE_MISS;
+      walks_wanted = $urandom_range(1, 6);
+
+      for (int k = 0; k < walks_wanted; k++) begin
+        int ctx;
+        int w;
+        bit nested;
+        bit allowed;
+        logic [VPN_W-1:0] vpn;
+        path_entry_t leaf;
+        path_entry_t path[$];
+        vs_perm_t perm;
+        request_list_t requests;
+
+        // two in three walks on a nested context
+        if ($urandom_range(0, 2) != 0) begin
+          int nested_contexts[4];
+          nested_contexts = '{ctx_sv48_sv48x4, ctx_sv39_sv39x4, ctx_sv39_sv48x4, ctx_sv48_sv39x4};
+          ctx = nested_contexts[$urandom_range(0, 3)];
+        end else begin
+          ctx = walked_contexts[$urandom_range(0, walked_contexts.size()-1)];
+        end
+        w = free_walker();
+        if (w < 0) break;
+        if (!map_random(ctx, vpn)) continue;
+        nested = ctx_vs_levels[ctx] != 0 && vm_g_levels[ctx_vmid[ctx]] != 0;
+
+        // leaf rights
+        perm   = '1;
+        if (ctx_vs_levels[ctx] != 0) begin
+          logic [63:0] old;
+          logic [63:0] pte;
+          if (!vs_leaf_entry(ctx, vpn, leaf)) $fatal(1, "no vs leaf on the path of %h", vpn);
+          old = mem_read(leaf.word);
+          pte = random_vs_rights(old);
+          write_pte(leaf.word, old, pte);
+          perm = perm_of(pte);
+        end
+
+        // requests, half of them drawn to fail
+        if (coin()) begin
+          repeat ($urandom_range(1, 4)) requests.push_back(random_request());
+        end else begin
+          requests = requests_with(perm, 0, $urandom_range(1, 3));
+          if (requests.size() == 0) requests.push_back(random_request());
+        end
+        allowed = requests_allow(requests, perm);
+        classes_seen |= need_mask(requests);
+
+        // a decoy mask of the opposite outcome
+        if (allowed) begin
+          request_list_t failing;
+          failing  = requests_with(perm, 0, $urandom_range(1, 3));
+          decoy[w] = failing.size() != 0 ? need_mask(failing) : '0;
+        end else begin
+          decoy[w] = '1;
+        end
+
+        every_class[w] = 0;
+        need_requests[w] = requests;
+        timing[w] = $urandom_range(NEED_HELD, NEED_AFTER_DONE);
+        walker_need[w] = timing[w] == NEED_BEFORE_STEP ? decoy[w] : need_mask(requests);
+        expect_fault[w] = nested && !allowed;
+        walk_path(ctx, vpn, path);
+        reads_due[w] = 0;
+        foreach (path[i]) begin
+          if (!expect_fault[w] || !path[i].final_g) reads_due[w]++;
+        end
+        if (ctx_vs_levels[ctx] != 0 && !nested && !allowed) single_stage_fails++;
+        if (nested) begin
+          outcome_cover[ctx][expect_fault[w]]++;
+          timing_cover[timing[w]][expect_fault[w]]++;
+        end
+
+        dones_before[w] = dones_of[w];
+        launch(ctx, vpn, w);
+        if (timing[w] == NEED_BEFORE_STEP) walker_need[w] = need_mask(requests);
+        late_pending[w] = timing[w] == NEED_AFTER_DONE;
+        batch_walkers.push_back(w);
+      end
+
+      // masks of the late walkers change once their results are out
+      forever begin
+        bit running;
+        running = 0;
+        foreach (batch_walkers[i]) begin
+          int w;
+          w = batch_walkers[i];
+          running |= walk_active[w];
+          if (late_pending[w] && dones_of[w] != dones_before[w]) begin
+            walker_need[w]  = decoy[w];
+            late_pending[w] = 0;
+          end
+        end
+        if (!running) break;
+        @(negedge clk);
+      end
+      wait_idle();
+
+      foreach (batch_walkers[i]) begin
+        int w;
+        walk_result_t result;
+        w = batch_walkers[i];
+        result = result_of[w];
+        if (expect_fault[w]) begin
+          if (result.fault_point != FAULT_AT_VS_PERM || result.fault_class != FAULT_PAGE) begin
+            fail($sformatf(
+                 "walker %0d vpn %h: no vs permission fault, point %0d class %0d",
+                 w,
+                 walks[w].vpn,
+                 result.fault_point,
+                 result.fault_class
+                 ));
+          end
+          if (fills_of[w] != 0)
+            fail($sformatf("walker %0d: %0d fills after a vs permission fault", w, fills_of[w]));
+          if (request_kinds[w].size() == 0 || request_kinds[w][$] != OBS_READ) begin
+            fail($sformatf("walker %0d: last request of a vs permission fault is no read", w));
+          end
+        end else if (result.fault_point == FAULT_AT_VS_PERM) begin
+          fail($sformatf(
+               "walker %0d vpn %h: vs permission fault where a request passes", w, walks[w].vpn));
+        end
+        if (cold && reads_of[w] != reads_due[w]) begin
+          fail($sformatf(
+               "walker %0d vpn %h ctx %0d: %0d reads of a cold walk, expected %0d",
+               w,
+               walks[w].vpn,
+               walks[w].ctx,
+               reads_of[w],
+               reads_due[w]
+               ));
+        end
+        every_class[w] = 1;
+        walker_need[w] = '1;
+      end
+    end
+
+    nested_faults = timing_cover[0][1] + timing_cover[1][1] + timing_cover[2][1];
+    nested_walks  = nested_faults + timing_cover[0][0] + timing_cover[1][0] + timing_cover[2][0];
+    $display("vs need: faults %0d of %0d nested walks, masks failing a single-stage leaf %0d",
+             nested_faults, nested_walks, single_stage_fails);
+    foreach (timing_cover[k, f]) begin
+      if (timing_cover[k][f] == 0)
+        fail($sformatf("no nested walk of timing %0d and fault %0d", k, f));
+    end
+    foreach (walked_contexts[i]) begin
+      int ctx;
+      ctx = walked_contexts[i];
+      if (ctx_vs_levels[ctx] == 0 || vm_g_levels[ctx_vmid[ctx]] == 0) continue;
+      if (outcome_cover[ctx][0] == 0 || outcome_cover[ctx][1] == 0)
+        fail($sformatf("context %0d lacks a passing or a failing leaf", ctx));
+    end
+    if (single_stage_fails == 0) fail("no single-stage walk met a mask that fails its leaf");
+    if (classes_seen != '1) fail($sformatf("need classes never drawn: %b", ~classes_seen));
+  endtask
+
+  // sets the g bit of each vs pointer on a page's path with the given chance, and of its leaf
+  function automatic void draw_vs_globals(int ctx, logic [VPN_W-1:0] vpn, int pointer_pct,
+                                          int leaf_pct);
+    path_entry_t path[$];
+    walk_path(ctx, vpn, path);
+    foreach (path[i]) begin
+      logic [63:0] old;
+      logic [63:0] pte;
+      if (path[i].g_stage) continue;
+      old = mem_read(path[i].word);
+      pte = old;
+      pte[5] = $urandom_range(0, 99) < (pte_is_leaf(old) ? leaf_pct : pointer_pct);
+      if (pte != old) write_pte(path[i].word, old, pte);
+    end
+  endfunction
+
+  // g bits on vs pointers, then warm walks whose cache answers carry the entry's global bit or a
+  // random one
+  task automatic test_vswc_global(int rounds);
+    int walked_contexts[8];
+    walked_contexts = '{
+        ctx_sv48_sv48x4,
+        ctx_sv39_sv39x4,
+        ctx_sv39_sv48x4,
+        ctx_sv48_sv39x4,
+        ctx_host_sv48,
+        ctx_host_sv39,
+        ctx_sv48_bare,
+        ctx_sv39_bare
+    };
+    cache_hit_pct = 80;
+    for (int round = 0; round < rounds; round++) begin
+      int ctx;
+      int warm_walks;
+      logic [VPN_W-1:0] vpn;
+      ctx = walked_contexts[$urandom_range(0, 7)];
+      if (!map_random(ctx, vpn)) continue;
+      draw_vs_globals(ctx, vpn, 40, 15);
+      drive_kill('0, ctx_bit(ctx), 0);
+
+      // cold walk, which fills the vs walk cache
+      vswc_global_random = 0;
+      vswc_mode = CACHE_MISS;
+      gtlb_mode = $urandom_range(0, 2);
+      launch(ctx, vpn);
+      wait_idle();
+
+      // warm walks, some side by side
+      warm_walks = $urandom_range(2, 5);
+      repeat (warm_walks) begin
+        vswc_mode = $urandom_range(0, 3) == 0 ? CACHE_DEEPEST : CACHE_RANDOM;
+        gtlb_mode = $urandom_range(0, 2);
+        vswc_global_random = coin();
+        launch(ctx, vpn);
+        if (coin()) launch(ctx, vpn);
+        wait_idle();
+      end
+    end
+    vswc_global_random = 0;
+    vswc_mode = CACHE_RANDOM;
+    gtlb_mode = CACHE_RANDOM;
+    cache_hit_pct = 50;
+
+    $display("vs walk cache hits by level, global clear/set: %0d/%0d %0d/%0d %0d/%0d %0d/%0d",
+             global_answers[0][0], global_answers[0][1], global_answers[1][0],
+             global_answers[1][1], global_answers[2][0], global_answers[2][1],
+             global_answers[3][0], global_answers[3][1]);
+    $display("vs walk cache fills by level, global clear/set: %0d/%0d %0d/%0d %0d/%0d %0d/%0d",
+             global_fills[0][0], global_fills[0][1], global_fills[1][0], global_fills[1][1],
+             global_fills[2][0], global_fills[2][1], global_fills[3][0], global_fills[3][1]);
+    $display(
+        "l2 fills global clear/set %0d/%0d, global only from the cache %0d, only from pointers %0d",
+        l2_global_fills[0], l2_global_fills[1], global_by_answer, global_by_entries);
+    foreach (global_answers[level, global_bit]) begin
+      if (global_answers[level][global_bit] == 0)
+        fail($sformatf("no vs walk cache hit at level %0d with global %0d", level, global_bit));
+    end
+    for (int level = 0; level < 3; level++) begin
+      for (int global_bit = 0; global_bit < 2; global_bit++) begin
+        if (global_fills[level][global_bit] == 0)
+          fail($sformatf("no vs walk cache fill at level %0d with global %0d", level, global_bit));
+      end
+    end
+    if (global_by_answer == 0) fail("no walk was global by its cache answer alone");
+    if (global_by_entries == 0) fail("no walk was global by its pointers alone");
+  endtask
+
   // reset in the middle of traffic, then a walk in the first cycle after it
   task automatic test_reset();
     for (int round = 0; round < 6; round++) begin
@@ -3578,6 +4058,10 @@ module tb_walk;
     cycle = 0;
     start_valid = 0;
     start = '0;
+    walker_need = '1;
+    all_requests = every_request();
+    if (need_mask(all_requests) != '1) $fatal(1, "the requests do not cover every need class");
+    for (int w = 0; w < NW; w++) every_class[w] = 1;
     kill = '0;
     va_probe = '0;
     r_valid = 0;
@@ -3627,6 +4111,8 @@ module tb_walk;
         if (commits_cut == 0) fail("no fence stopped a commit");
       end
       "reset": test_reset();
+      "vs_need": test_vs_need(150);
+      "vswc_global": test_vswc_global(120);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
