@@ -254,13 +254,29 @@ Tests
        must read exactly the entries of the model's walk up to the reported
        fault, and a structural fault must be walked again by the next
        request.
+   * - walk_fault_merge
+     - A load and a store to one cold 4K page whose VS leaf lacks W, in each
+       nested mode pair, outstanding together: back to back on one core in
+       either order, from two cores in one cycle in either order, the store
+       first with the load 4 or 16 cycles later, after 4 reads of the walk or
+       once the walk reads the VS leaf, and the load first with the store 4
+       cycles later. The store must get the store page fault (cause 15) and
+       the load the model's translation. A store and a load from other cores
+       follow. Merged misses may share a walk, so reads are not counted.
    * - global_path
-     - Two 4K pages share a leaf table whose VS pointer entry (S entry on the
-       host) has G set, and are mapped alike under a second ASID. The first
-       ASID walks one page cold and the other from the walk caches, and the
-       second ASID then looks up each page from a core that never held it.
-       Both must be served by the global L2 entry without a memory read,
-       for a guest (Sv48 over Sv48x4) and on the host (Sv48).
+     - Three 4K pages share a leaf table below a VS pointer entry (S entry on
+       the host) with G set, and are mapped alike under a second ASID. G is set
+       on the level-1 pointer, or on the root pointer only, which lies one
+       (Sv39) or two (Sv48) levels above the level-1 pointer. The first ASID
+       walks one page cold and the other two from the walk caches, and the
+       second ASID then looks up the cold page and one cached page from cores
+       that never held them. An address fence of the first ASID (hfence.vvma in
+       a guest, sfence.vma with V clear on the host) is then made on the cold
+       page and on the third page, and the second ASID looks up both from cores
+       that never held them. Every lookup must be served by the global L2 entry
+       without a memory read. The level-1 form runs in a guest (Sv48 over
+       Sv48x4) and on the host (Sv48), and the root form also under Sv39 over
+       Sv39x4 and host Sv39.
    * - l1_replace_virt
      - Four slices are filled with 64 host pages each, one walk at a time.
        The same addresses, mapped in a guest context to other pages and held

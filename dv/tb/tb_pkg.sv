@@ -407,6 +407,10 @@ package tb_pkg;
         tb_walk_fault_order_test test = new(env);
         return test;
       end
+      "walk_fault_merge": begin
+        tb_walk_fault_merge_test test = new(env);
+        return test;
+      end
       "walk_fill_kept": begin
         tb_walk_fill_kept_test test = new(env);
         return test;

@@ -296,3 +296,220 @@ class tb_walk_fault_order_test extends tb_walk_fault_base;
     end
   endfunction
 endclass
+
+// A load and a store to one cold page whose VS leaf lacks W, outstanding together in each nested
+// mode pair. The store must get the store page fault and the load the model's translation,
+// whichever of them starts the walk. Merged misses may share a walk, so their reads are free.
+class tb_walk_fault_merge_test extends tb_walk_fault_base;
+  localparam int STORE_PAGE_FAULT = 15;
+  localparam int FORMS = 10;
+  localparam int SHORT_LEAD = 4;
+  localparam int LONG_LEAD = 16;
+  localparam int WALK_READS = 4;
+
+  typedef struct {
+    string name;
+    core_req_t load;
+    core_req_t store;
+    int load_core;
+    int store_core;
+    bit store_first;
+    bit together;
+    int lead;
+    int after_reads;
+    longint unsigned after_read;
+  } merge_t;
+
+  merge_t merges[$];
+
+  function new(tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  function string form_name(int form);
+    case (form)
+      0: return "load and store back to back on one core";
+      1: return "store and load back to back on one core";
+      2: return "load and store from two cores in one cycle";
+      3: return "store and load from two cores in one cycle";
+      4: return "store, then a load on another core 4 cycles later";
+      5: return "store, then a load on its core 16 cycles later";
+      6: return "store, then a load on another core after 4 reads of the walk";
+      7: return "load, then a store on another core 4 cycles later";
+      8: return "store, then a load on another core once the walk reads the vs leaf";
+      default: return "store, then a load on its core once the walk reads the vs leaf";
+    endcase
+  endfunction
+
+  virtual function void build();
+    for (int m = 0; m < 4; m++)
+    for (int form = 0; form < FORMS; form++) begin
+      merge_t c;
+      longint unsigned va;
+      int vs;
+      int g;
+      int core = (m * FORMS + form) % NUM_CORES;
+      vs = fresh_page(mode_pairs[m][0], mode_pairs[m][1], va, g);
+      if (va == NO_ADDRESS) continue;
+      modify(leaf_addr(vs, va), 0, PTE_WRITE);
+
+      c.name = {pair_name(mode_pairs[m][0], mode_pairs[m][1]), ", ", form_name(form)};
+      c.load = request(vs, va + 64'h18 + 64'(form) * 64'h40, ACC_LOAD);
+      c.store = request(vs, va + 64'h820 + 64'(form) * 64'h40, ACC_STORE);
+      c.load_core = core;
+      c.store_core = core;
+      c.store_first = form != 0 && form != 2 && form != 7;
+      c.together = form < 4;
+      c.lead = 0;
+      c.after_reads = 0;
+      c.after_read = NO_ADDRESS;
+      case (form)
+        2: c.store_core = (core + 1) % NUM_CORES;
+        3: c.load_core = (core + 1) % NUM_CORES;
+        4: begin
+          c.load_core = (core + 1) % NUM_CORES;
+          c.lead = SHORT_LEAD;
+        end
+        5: c.lead = LONG_LEAD;
+        6: begin
+          c.load_core   = (core + 1) % NUM_CORES;
+          c.after_reads = WALK_READS;
+        end
+        7: begin
+          c.store_core = (core + 1) % NUM_CORES;
+          c.lead = SHORT_LEAD;
+        end
+        8: begin
+          c.load_core  = (core + 1) % NUM_CORES;
+          c.after_read = leaf_addr(vs, va);
+        end
+        9: c.after_read = leaf_addr(vs, va);
+        default: ;
+      endcase
+      merges.push_back(c);
+    end
+  endfunction
+
+  function bit read_seen(longint unsigned addr);
+    foreach (env.read_addr[i]) if (env.read_addr[i] == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function tb_item send_load(int core, core_req_t req, string name);
+    tb_item item = send(core, req, name);
+    item.expect_status(RESP_OK);
+    return item;
+  endfunction
+
+  function tb_item send_store(int core, core_req_t req, string name);
+    tb_item item = send(core, req, name);
+    item.expect_status(RESP_PAGE_FAULT);
+    return item;
+  endfunction
+
+  function bit waiting(merge_t c, tb_item first);
+    if (first.answered || env.hung) return 1'b0;
+    if (env.read_addr.size() < c.after_reads) return 1'b1;
+    return c.after_read != NO_ADDRESS && !read_seen(c.after_read);
+  endfunction
+
+  function void check_merge(merge_t c, tb_item load_item, tb_item store_item);
+    tb_item first = c.store_first ? store_item : load_item;
+    tb_item second = c.store_first ? load_item : store_item;
+    bit same_core = c.load_core == c.store_core;
+    if (!load_item.answered || !store_item.answered) return;
+    tb_log::info($sformatf(
+                 "%s: load taken in cycle %0d and answered in %0d, store taken in %0d and answered in %0d",
+                 c.name,
+                 load_item.accept_cycle,
+                 load_item.answer_cycle,
+                 store_item.accept_cycle,
+                 store_item.answer_cycle
+                 ));
+
+    if (store_item.resp.status != RESP_PAGE_FAULT || int'(store_item.resp.cause) != STORE_PAGE_FAULT)
+      tb_log::error($sformatf(
+                    "%s: the store was answered %s cause %0d, where a store page fault (cause %0d) is expected",
+                    c.name,
+                    store_item.resp.status.name(),
+                    store_item.resp.cause,
+                    STORE_PAGE_FAULT
+                    ));
+    if (load_item.resp.status != RESP_OK)
+      tb_log::error($sformatf(
+                    "%s: the load was answered %s cause %0d, where its translation is expected",
+                    c.name,
+                    load_item.resp.status.name(),
+                    load_item.resp.cause
+                    ));
+
+    // an idle slice takes a second translation in the next cycle
+    if (c.together && second.accept_cycle != first.accept_cycle + longint'(same_core))
+      tb_log::error($sformatf(
+                    "%s: requests offered %s were taken in cycles %0d and %0d",
+                    c.name,
+                    same_core ? "back to back" : "in one cycle",
+                    first.accept_cycle,
+                    second.accept_cycle
+                    ));
+    if (second.accept_cycle > first.valid_cycle)
+      tb_log::error($sformatf(
+                    "test setup: %s: the second request was taken in cycle %0d, after the first was answered in cycle %0d",
+                    c.name,
+                    second.accept_cycle,
+                    first.valid_cycle
+                    ));
+  endfunction
+
+  task run_merge(merge_t c);
+    tb_item load_item;
+    tb_item store_item;
+    tb_item first;
+    core_req_t again;
+
+    clear_reads();
+    if (c.store_first) begin
+      store_item = send_store(c.store_core, c.store, {c.name, ", store"});
+      first = store_item;
+    end else begin
+      load_item = send_load(c.load_core, c.load, {c.name, ", load"});
+      first = load_item;
+    end
+
+    // the second request joins the walk of the first
+    if (!c.together) begin
+      wait_accepted(first);
+      while (waiting(c, first)) @(posedge env.vif.clk);
+      if (c.after_read != NO_ADDRESS && !read_seen(c.after_read))
+        tb_log::error($sformatf(
+                      "test setup: %s: the walk was answered without reading the vs leaf", c.name));
+      env.wait_cycles(c.lead);
+    end
+    if (c.store_first) load_item = send_load(c.load_core, c.load, {c.name, ", load"});
+    else store_item = send_store(c.store_core, c.store, {c.name, ", store"});
+    drain(c.name);
+    check_merge(c, load_item, store_item);
+
+    // whatever the merged walk filled, from other cores
+    again = c.store;
+    again.rs1 = c.store.rs1 ^ 64'h100;
+    void'(send_store((c.store_core + 3) % NUM_CORES, again, {c.name, ", store again"}));
+    drain({c.name, ", store again"});
+    again = c.load;
+    again.rs1 = c.load.rs1 ^ 64'h100;
+    void'(send_load((c.load_core + 5) % NUM_CORES, again, {c.name, ", load again"}));
+    drain({c.name, ", load again"});
+  endtask
+
+  virtual task body();
+    env.log_reads = 1'b1;
+    env.set_rates(100, 100);
+    env.axi.latency_min = 1;
+    env.axi.latency_max = 6;
+    tb_log::info($sformatf("%0d merged pairs", merges.size()));
+    foreach (merges[i]) begin
+      if (env.hung) break;
+      run_merge(merges[i]);
+    end
+  endtask
+endclass
