@@ -273,8 +273,10 @@ Tests
        that never held them. An address fence of the first ASID (hfence.vvma in
        a guest, sfence.vma with V clear on the host) is then made on the cold
        page and on the third page, and the second ASID looks up both from cores
-       that never held them. Every lookup must be served by the global L2 entry
-       without a memory read. The level-1 form runs in a guest (Sv48 over
+       that never held them. Every lookup before the fences must be served by
+       the global L2 entry without a memory read. The reads of the two lookups
+       after them are given on MEASURE lines only, because a fence may remove
+       translations outside its scope. The level-1 form runs in a guest (Sv48 over
        Sv48x4) and on the host (Sv48), and the root form also under Sv39 over
        Sv39x4 and host Sv39.
    * - l1_replace_virt

@@ -2,9 +2,8 @@
 // alike under a second ASID. The first ASID walks one page cold and the other two from the walk
 // caches. The second ASID then looks up two of the pages from cores that never held them, and the
 // interface requires both to be served by the global L2 entry without a read. An address fence
-// of the first ASID on the cold page and on the third page follows, and the second ASID looks up
-// those two from cores that never held them, again without a read, because the fence keeps global
-// translations. G is set on the level-1 pointer, or on the root pointer only so that the walk-cache
+// of the first ASID on the cold page and on the third page follows, and the reads of the second
+// ASID's lookups of those two pages are measured. G is set on the level-1 pointer, or on the root pointer only so that the walk-cache
 // hit lies one or two levels below it.
 class tb_global_path_test extends tb_fence_base;
   localparam int GROUPS = 6;
@@ -161,7 +160,8 @@ class tb_global_path_test extends tb_fence_base;
                     reads
                     ));
 
-    // fences of the first asid, which keep global translations
+    // A fence may remove translations outside its scope, so the lookups after the fences of the
+    // first asid are measured, not checked.
     address_fence(group, cold_page[group], {name, " cold page"});
     address_fence(group, fenced_page[group], {name, " fenced page"});
 
@@ -169,21 +169,11 @@ class tb_global_path_test extends tb_fence_base;
          name, " other asid after the fence, cached page"}, reads);
     tb_log::measure($sformatf("global_path_%s_fenced_other_asid_reads", tag), $sformatf("%0d", reads
                     ));
-    if (reads != 0)
-      tb_log::error($sformatf(
-                    "%s: after an address fence of the first ASID, a page walked from the walk caches under a global pointer was walked again by another ASID, %0d reads",
-                    name,
-                    reads
-                    ));
 
     load(other_core(group, 1), other[group], cold_page[group], {
          name, " other asid after the fence, cold-walked page"}, reads);
-    if (reads != 0)
-      tb_log::error($sformatf(
-                    "%s: after an address fence of the first ASID, a page walked cold under a global pointer was walked again by another ASID, %0d reads",
-                    name,
-                    reads
-                    ));
+    tb_log::measure($sformatf("global_path_%s_fenced_cold_other_asid_reads", tag), $sformatf(
+                    "%0d", reads));
   endtask
 
   virtual task body();
