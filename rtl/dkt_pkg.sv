@@ -357,6 +357,15 @@ package dkt_pkg;
   localparam int unsigned VS_RIGHT_CLASSES = 4;
   localparam int unsigned VS_NEED_W = VS_USER_CLASSES * VS_RIGHT_CLASSES;
 
+  // the bit of a class is user * VS_RIGHT_CLASSES + right
+  localparam int unsigned VS_USER_U = 0;
+  localparam int unsigned VS_USER_S = 1;
+  localparam int unsigned VS_USER_S_SUM = 2;
+  localparam int unsigned VS_RIGHT_READ = 0;
+  localparam int unsigned VS_RIGHT_READ_EXEC = 1;
+  localparam int unsigned VS_RIGHT_EXEC = 2;
+  localparam int unsigned VS_RIGHT_WRITE = 3;
+
   typedef logic [VS_NEED_W-1:0] vs_need_t;
 
   // vs walk cache

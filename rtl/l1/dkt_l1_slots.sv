@@ -226,6 +226,11 @@ module dkt_l1_slots
 
     `DKT_ASSERT(WalkAgainFromWalk,
                 state_q[slot] == SLOT_RESULT && walk_again[slot] |-> from_walk_q[slot])
+    `DKT_ASSERT(VsPermAnswersPageFault,
+                resp_valid_o[slot] && result_q[slot].fault_point == FAULT_AT_VS_PERM
+                |-> check_q[slot].status == RESP_PAGE_FAULT)
+    `DKT_ASSERT(NeedHoldsOwnClass,
+                !free[slot] |-> (need_q[slot] & attr_need(attr_q[slot])) != '0)
   end
 
   // allocation
@@ -489,7 +494,6 @@ module dkt_l1_slots
         state_q[slot]        <= state_d[slot];
         fill_pending_q[slot] <= fill_pending_d[slot];
 
-        // a lookup issued from now on comes after the fence, so a discard clears no-fill
         // a follower adds its class to the primary's miss
         if (alloc_here[slot]) begin
           need_q[slot] <= attr_need(alloc_i.attr);
@@ -497,6 +501,7 @@ module dkt_l1_slots
           need_q[slot] <= need_q[slot] | attr_need(alloc_i.attr);
         end
 
+        // a lookup issued from now on comes after the fence, so a discard clears no-fill
         if (alloc_here[slot]) begin
           attr_q[slot]    <= alloc_i.attr;
           force_q[slot]   <= alloc_i.force_walk;

@@ -69,15 +69,7 @@ package dkt_pte_pkg;
     endcase
   endfunction
 
-  // vs permission classes, the bit of a class is user * VS_RIGHT_CLASSES + right
-  localparam int unsigned VS_USER_U = 0;
-  localparam int unsigned VS_USER_S = 1;
-  localparam int unsigned VS_USER_S_SUM = 2;
-  localparam int unsigned VS_RIGHT_READ = 0;
-  localparam int unsigned VS_RIGHT_READ_EXEC = 1;
-  localparam int unsigned VS_RIGHT_EXEC = 2;
-  localparam int unsigned VS_RIGHT_WRITE = 3;
-
+  // vs permission class of one access
   function automatic vs_need_t vs_need(access_e access, logic priv_s, logic sum, logic mxr,
                                        logic hlvx);
     int unsigned user;

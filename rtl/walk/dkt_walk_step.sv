@@ -381,6 +381,9 @@ module dkt_walk_step
       wb_valid_o && next_state.fault_implicit |-> next_state.fault_class == FAULT_GUEST_PAGE)
   `DKT_ASSERT(ImplicitAtVs,
               wb_valid_o && next_state.fault_implicit |-> next_state.fault_point == FAULT_AT_VS)
+  `DKT_ASSERT(VsPermAtTwoStageLeaf,
+              wb_valid_o && next_state.fault_point == FAULT_AT_VS_PERM
+              |-> decide_key_q.g_mode != STAGE_BARE && next_state.leaf_seen)
   `DKT_ASSERT_KNOWN(WriteBackKnown, wb_valid_o)
   `DKT_ASSERT(WriteBackDataKnown, wb_valid_o |-> !$isunknown({wb_walker_o, wb_next_o}))
 

@@ -219,6 +219,7 @@ module dkt_vswc
   `DKT_ASSERT(FillKnown, !fill_valid_i || !$isunknown(fill_i))
   `DKT_ASSERT_KNOWN(RespValidOutKnown, resp_valid_o)
   `DKT_ASSERT(RespKnown, !resp_valid_o || !$isunknown(resp_o))
+  `DKT_ASSERT(GlobalOnlyOnHit, !resp_valid_o || !resp_o.global_map || resp_o.hit)
   `DKT_ASSERT_KNOWN(ReadyKnown, {req_ready_o, fill_ready_o})
 
 endmodule

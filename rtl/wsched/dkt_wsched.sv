@@ -49,7 +49,6 @@ module dkt_wsched
   logic [PENDING_ENTRIES-1:0] pending_taken;
   miss_key_t [PENDING_ENTRIES-1:0] pending_key_q;
   logic [PENDING_ENTRIES-1:0][VMID_IDX_W-1:0] pending_vmid_q;
-  vs_need_t [PENDING_ENTRIES-1:0] pending_need_q;
 
   // walker records
   logic [WALKERS-1:0] walker_busy_d;
@@ -67,8 +66,6 @@ module dkt_wsched
   logic [LANES-1:0][SLOTS-1:0] lane_slot;
   logic [LANES-1:0] lane_to_walker;
   logic [LANES-1:0] lane_to_start;
-  vs_need_t [LANES-1:0] lane_need;
-  vs_need_t start_lane_need;
 
   // slot owners
   logic [SLOTS-1:0] owned_d;
@@ -179,7 +176,6 @@ module dkt_wsched
   for (genvar entry = 0; entry < PENDING_ENTRIES; entry++) begin : g_pending
     miss_key_t key_d;
     logic [VMID_IDX_W-1:0] vmid_d;
-    vs_need_t need_d;
 
     always_comb begin
       key_d  = '0;
@@ -196,25 +192,6 @@ module dkt_wsched
       if (pending_alloc[entry]) begin
         pending_key_q[entry]  <= key_d;
         pending_vmid_q[entry] <= vmid_d;
-      end
-    end
-
-    // classes of every slot placed on the entry
-    always_comb begin
-      need_d = pending_alloc[entry] ? '0 : pending_need_q[entry];
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_accept[lane] && lane_owner[lane] == slot_owner_t'{pending: 1'b1,
-                                                                    index: RECORD_W'(entry)}) begin
-          need_d |= lane_need[lane];
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pending_need_q[entry] <= '0;
-      end else begin
-        pending_need_q[entry] <= need_d;
       end
     end
 
@@ -239,45 +216,13 @@ module dkt_wsched
     end
   end
 
-  // a starting walk takes the classes of its entry and of the lanes that join the entry then
-  always_comb begin
-    start_lane_need = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (lane_to_start[lane]) begin
-        start_lane_need |= lane_need[lane];
-      end
-    end
-  end
-
   for (genvar walker = 0; walker < WALKERS; walker++) begin : g_walker
-    vs_need_t need_d;
-
     always_ff @(posedge clk_i) begin
       if (walker_started[walker]) begin
         walker_key_q[walker] <= '{ctx_idx: start_q.ctx_idx, vpn: start_q.vpn};
       end
     end
-
-    always_comb begin
-      need_d = walker_started[walker] ? pending_need_q[start_entry_q] | start_lane_need
-                                      : walker_need_q[walker];
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_to_walker[lane] && lane_owner[lane].index == RECORD_W'(walker)) begin
-          need_d |= lane_need[lane];
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        walker_need_q[walker] <= '0;
-      end else begin
-        walker_need_q[walker] <= need_d;
-      end
-    end
   end
-
-  assign walker_need_o = walker_need_q;
 
   // attach decode per lane
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_slot
@@ -287,15 +232,6 @@ module dkt_wsched
     assign lane_slot[lane] = lane_accept[lane] ? SLOTS'(1) << number : '0;
     assign lane_to_walker[lane] = lane_accept[lane] && !lane_owner[lane].pending;
     assign lane_to_start[lane] = lane_accept[lane] && lane_owner[lane] == start_entry_owner;
-
-    always_comb begin
-      lane_need[lane] = '0;
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (number == (CORE_W + SLOT_W)'(slot)) begin
-          lane_need[lane] |= slot_need_i[slot];
-        end
-      end
-    end
   end
 
   // slot owners
@@ -337,6 +273,33 @@ module dkt_wsched
       owned_q <= owned_d;
     end
   end
+
+  // The classes of a walk are those of the slots that it holds, so a follower that joins a slot
+  // in its slice while the walk runs is counted too. The owners are read as registered, a cycle
+  // after an attach, which is long before a new walk reaches its vs leaf.
+  for (genvar walker = 0; walker < WALKERS; walker++) begin : g_walker_need
+    vs_need_t need_d;
+
+    always_comb begin
+      need_d = '0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (owned_q[slot] && owner_q[slot] == slot_owner_t'{pending: 1'b0,
+                                                             index: RECORD_W'(walker)}) begin
+          need_d |= slot_need_i[slot];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        walker_need_q[walker] <= '0;
+      end else begin
+        walker_need_q[walker] <= need_d;
+      end
+    end
+  end
+
+  assign walker_need_o = walker_need_q;
 
   // result broadcast
   assign bcast_o = '{valid: done_fire, slots: NUM_SLOTS'(released), result: done_i.result};
@@ -573,6 +536,7 @@ module dkt_wsched
   `DKT_ASSERT_KNOWN(BroadcastSlotsKnown, bcast_o.slots)
   `DKT_ASSERT(BroadcastResultKnown, bcast_o.valid |-> !$isunknown(bcast_o.result))
   `DKT_ASSERT_KNOWN(PendingRefKnown, pending_ref_o)
+  `DKT_ASSERT_KNOWN(WalkerNeedKnown, walker_need_o)
 
   // coverage
   `DKT_COVER(FourLaneMerge, lane_accept == '1 && pending_alloc != '0 && $onehot(pending_alloc))
