@@ -403,17 +403,16 @@ VS-stage permission check, by its user rule (user mode, supervisor mode,
 supervisor mode with ``sum`` for a load or store) and by the right it needs
 (R, R or X, X, W with D). A miss slot keeps the class of its request in
 ``need_q`` and adds the class of every follower that joins it, and dkt_wsched
-samples that mask through ``slot_need`` when it accepts the slot's miss. A
-pending entry gathers the masks of the slots placed on it, a walker starts
-with the mask of its entry and adds those of the misses that attach to it
-later, and dkt_walk passes the mask of the picked walker into the step
-pipeline with its event. When a two-stage walk reads a VS leaf that no class
-of the mask may use, the decide stage ends the walk with
-``FAULT_AT_VS_PERM``, so it reads no more than the VS walk, and the walk
+registers for each walker the OR of the ``slot_need`` masks of the slots that
+it holds, two cycles behind an attach. dkt_walk passes the mask of the picked
+walker into the step pipeline with its event. When a two-stage walk reads a
+VS leaf that no class of the mask may use, the decide stage ends the walk
+with ``FAULT_AT_VS_PERM``, so it reads no more than the VS walk, and the walk
 commits nothing. Every slot of the result checks its own request against the
 leaf's permissions and answers the page fault. A slot whose own check passes,
-because it joined after its walker's mask was read, walks again with
-``force_walk``, which dkt_sdn_relookup counts as its first forced walk.
+because it joined within about four cycles of the leaf's event or after it,
+walks again with ``force_walk``, which dkt_sdn_relookup counts as its first
+forced walk unless the slot has made one before.
 
 Walk restart
 ------------
