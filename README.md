@@ -362,6 +362,8 @@ fails on any error that its pattern does not match.
 | Walk result not yet in the L2 after its response | A walk answers its requests before its fills are written. The walk commit offers a walk's L2 fill only after the walk-cache records of its fill log (`rtl/walk/dkt_walk_commit.sv`, line 158) and serves one walker at a time (line 102). A miss of the page before the fill is written finds no L2 entry, and because the walk scheduler attaches no miss to a walker whose result has been taken (`rtl/wsched/dkt_wsched.sv`, line 136), it starts a new walk, which reads only the leaf when earlier commits have warmed the walk caches. No fill is lost and no answer is wrong. In `walk_fill_kept` (seed 1, `make test UNIT=dv/tb`), a lookup from another core 0 or 2 cycles after the response of a lone walk walked again in 8 of 8 cases and none did from 4 cycles on. After a walk beside two merged walks of a neighbouring page it walked again in 16 of 20 cases at 0 to 16 cycles, in 5 of 12 at 20 to 28 cycles and in none from 32 cycles on. Most of these walks made one read and answered in 35 or 36 cycles, the slowest made two reads and took 43 cycles, and every lookup 200 cycles after the response hit in 7 cycles. Offering the L2 fill before the records, with the commit still taking 3 + 2n cycles, removed the lone-walk case and every repeated walk from 20 cycles on in a copy of the RTL. It was not made because the RTL is held for the release checks. |
 | Seed sweeps of the fence tests | After the fix of the held-response watch, `fence_stall_random` and `bcast_stall` were to run on 1,000 new seeds each and `fence_random` and `bcast_random` on 200 each, outside `make test`. Three sweeps reached 357, 476 (and 24 run by hand), 133 and 152 seeds, and every seed passed or is in the test list and passes (`doc/verification.rst`, Seed sweeps of the held-response tests). A seed takes about 50 s of an idle CPU at the full sizes, so the remaining 1,258 seeds need about 21 CPU hours. |
 | Review findings not applied | These findings of a reading of every line of `rtl/` were not applied: the L1 refill check against address probes (`rtl/l1/dkt_l1_slots.sv`, line 379) ignores whether the fill is global and drops more refills than it needs to, never fewer; dkt_scrub registers its urgency input once more after dkt_ctx, one cycle of delay; dkt_walk_commit reads one row past its fill log on a walk of five records, whose value is never used but is unknown in simulation; and names, widths, comments and assertion-only logic in several units. |
+| Walk ended by the VS permission check fills nothing | A two-stage walk whose VS leaf fails the VS check of every request it serves ends at the leaf and commits nothing, walk caches included, where before it translated the final guest-physical address and filled the L2. A later request of another access type to that page therefore walks again from the root. With a store to a page whose VS leaf lacks W answered by a page fault, a load of the page from another core 17 or more cycles later made a full walk (20 reads under Sv48 over Sv48x4, about 150 cycles) instead of an L2 hit of 7 cycles (a directed run outside `make test`, on commit d83db02, whose walker and walk commit are those of this commit). Committing the walk-cache records of such a walk without its L2 fill would remove most of these reads. |
+| Second forced walk counted as a relookup | A slot whose own VS check passes the result of a walk that ended at the VS leaf walks again with `force_walk`. dkt_sdn_relookup does not count a slot's first forced walk, but counts every later one, so a slot that had already been forced by a G-stage permission replay counts one relookup without any fence, and one covering fence then raises the restart hold. In a directed run outside `make test` on commit d83db02 (a load replayed for a G-stage permission fault that joined, after its leaf was read, a store's walk that ended at a VS leaf without W, followed by an hfence.vvma of the page) the hold stayed high for 30 to 81 cycles. A slot joins that late only within about four cycles of its walker's VS leaf or after it. The fix is a relookup bit in the L2 request that the slot sets only when it looks up again after a discard. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
 
 ## Release
