@@ -29,6 +29,7 @@ module tb_wc;
     bit [1:0] level;
     bit [GPPN_W-1:0] tag;
     bit [PPN_W-1:0] ppn;
+    bit global_map;
     bit maybe;
   } wc_rec_t;
 
@@ -65,6 +66,7 @@ module tb_wc;
     int count;
     int level[8];
     bit [PPN_W-1:0] ppn[8];
+    bit global_map[8];
   } wc_legal_t;
 
   logic clk;
@@ -243,6 +245,8 @@ module tb_wc;
   // statistics
   int stat_vs_lookups;
   int stat_vs_hits;
+  int stat_vs_global_hits;
+  int stat_vs_fenced_hits;
   int stat_g_lookups;
   int stat_g_hits;
   int stat_table_hits;
@@ -272,15 +276,17 @@ module tb_wc;
     text = legal.miss_ok ? "miss" : "";
     for (int i = 0; i < legal.count; i++) begin
       text = {text, $sformatf(" L%0d:%0h", legal.level[i], legal.ppn[i])};
+      if (legal.global_map[i]) text = {text, "g"};
     end
     return text;
   endfunction
 
   function automatic void legal_add(ref wc_legal_t legal, input int level, bit [PPN_W-1:0] ppn,
-                                    bit maybe, ref int required);
+                                    bit global_map, bit maybe, ref int required);
     if (legal.count < 8) begin
       legal.level[legal.count] = level;
-      legal.ppn[legal.count]   = ppn;
+      legal.ppn[legal.count] = ppn;
+      legal.global_map[legal.count] = global_map;
       legal.count++;
     end
     if (!maybe && level < required) required = level;
@@ -293,17 +299,21 @@ module tb_wc;
     for (int i = 0; i < legal.count; i++) begin
       if (legal.level[i] <= required) begin
         kept.level[kept.count] = legal.level[i];
-        kept.ppn[kept.count]   = legal.ppn[i];
+        kept.ppn[kept.count] = legal.ppn[i];
+        kept.global_map[kept.count] = legal.global_map[i];
         kept.count++;
       end
     end
     legal = kept;
   endfunction
 
-  function automatic bit legal_check(wc_legal_t legal, bit hit, int level, bit [PPN_W-1:0] ppn);
-    if (!hit) return legal.miss_ok;
+  function automatic bit legal_check(wc_legal_t legal, bit hit, int level, bit [PPN_W-1:0] ppn,
+                                     bit global_map);
+    if (!hit) return legal.miss_ok && !global_map;
     for (int i = 0; i < legal.count; i++) begin
-      if (legal.level[i] == level && legal.ppn[i] == ppn) return 1'b1;
+      if (legal.level[i] == level && legal.ppn[i] == ppn && legal.global_map[i] == global_map) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -320,7 +330,8 @@ module tb_wc;
     required = 4;
     foreach (records[i]) begin
       if (records[i].vmid == vmid && records[i].ctx == ctx && covers(records[i], page)) begin
-        legal_add(legal, int'(records[i].level), records[i].ppn, records[i].maybe, required);
+        legal_add(legal, int'(records[i].level), records[i].ppn, records[i].global_map,
+                  records[i].maybe, required);
       end
     end
     legal_trim(legal, required);
@@ -344,7 +355,8 @@ module tb_wc;
       end
     end
     if (found >= 0) begin
-      records[found].ppn   = fill.ppn;
+      records[found].ppn = fill.ppn;
+      records[found].global_map = fill.global_map;
       records[found].maybe = 1'b0;
     end else begin
       records.push_back(fill);
@@ -353,7 +365,17 @@ module tb_wc;
 
   // vs walk cache model
   function automatic wc_rec_t vs_record(vswc_fill_t f);
-    return '{f.vmid_idx, f.ctx_idx, f.level, f.vpn & level_cover(int'(f.level)), f.table_ppn, 1'b0};
+    wc_rec_t record;
+    record = '{
+        f.vmid_idx,
+        f.ctx_idx,
+        f.level,
+        f.vpn & level_cover(int'(f.level)),
+        f.table_ppn,
+        f.global_map,
+        1'b0
+    };
+    return record;
   endfunction
 
   function automatic bit vs_cleared(wc_rec_t r, ctx_kill_t k, va_probe_t p);
@@ -369,7 +391,7 @@ module tb_wc;
 
   // g walk cache model
   function automatic wc_rec_t gw_record(gwc_fill_t f);
-    return '{f.vmid_idx, '0, f.level, f.gppn & level_cover(int'(f.level)), f.table_ppn, 1'b0};
+    return '{f.vmid_idx, '0, f.level, f.gppn & level_cover(int'(f.level)), f.table_ppn, 1'b0, 1'b0};
   endfunction
 
   function automatic bit gw_cleared(wc_rec_t r, ctx_kill_t k, gpa_probe_t p);
@@ -521,7 +543,9 @@ module tb_wc;
     // table: the walk cache as the compare stage saw it
     table_legal = gw_legal(pend.vmid, pend.gppn);
     if (resp.table_hit) stat_table_hits++;
-    if (!legal_check(table_legal, resp.table_hit, int'(resp.table_level), resp.table_ppn)) begin
+    if (!legal_check(
+            table_legal, resp.table_hit, int'(resp.table_level), resp.table_ppn, 1'b0
+        )) begin
       fail($sformatf(
            "walker %0d table hit %0b L%0d %0h, allowed %s",
            resp.walker,
@@ -643,6 +667,8 @@ module tb_wc;
     f.vpn = pick_page();
     f.level = 2'($urandom_range(0, 3));
     f.table_ppn = random_ppn();
+    // taken from the table bits so that the draws of every seed stay as they were
+    f.global_map = f.table_ppn[PPN_W-1] ^ f.table_ppn[0];
     return f;
   endfunction
 
@@ -869,15 +895,19 @@ module tb_wc;
     end else if (vs_resp_valid) begin
       stat_vs_lookups++;
       if (vs_resp.hit) stat_vs_hits++;
+      if (vs_resp.hit && vs_resp.global_map) stat_vs_global_hits++;
       vs_seen = 1'b1;
       vs_seen_resp = vs_resp;
       if (vs_resp.walker != vs_exp_walker) fail("vs response walker");
-      if (!legal_check(vs_exp, vs_resp.hit, int'(vs_resp.level), vs_resp.table_ppn)) begin
+      if (!legal_check(
+              vs_exp, vs_resp.hit, int'(vs_resp.level), vs_resp.table_ppn, vs_resp.global_map
+          )) begin
         fail($sformatf(
-             "vs response hit %0b L%0d %0h, allowed %s",
+             "vs response hit %0b L%0d %0h global %0b, allowed %s",
              vs_resp.hit,
              vs_resp.level,
              vs_resp.table_ppn,
+             vs_resp.global_map,
              legal_text(
                  vs_exp
              )
@@ -888,6 +918,11 @@ module tb_wc;
     if (vs_take) begin
       vs_exp = vs_legal(vs_req, kill, va_probe);
       vs_exp_walker = vs_req.walker;
+      if ((kill.valid || va_probe.valid) && vs_exp.count == 0 && vs_legal(
+              vs_req, '0, '0
+          ).count != 0) begin
+        stat_vs_fenced_hits++;
+      end
     end
 
     // g-tlb answers
@@ -1226,29 +1261,32 @@ module tb_wc;
   endtask
 
   task automatic vs_expect(bit [VMID_IDX_W-1:0] vmid, bit [CTX_IDX_W-1:0] ctx, bit [VPN_W-1:0] vpn,
-                           bit hit, int level, bit [PPN_W-1:0] ppn);
+                           bit hit, int level, bit [PPN_W-1:0] ppn, bit global_map = 1'b0);
     vswc_resp_t resp;
     vs_req_q.push_back('{walker: 4'd3, vmid_idx: vmid, ctx_idx: ctx, vpn: vpn});
     wait_vs(resp);
-    if (resp.hit != hit || hit && (int'(resp.level) != level || resp.table_ppn != ppn)) begin
+    if (resp.hit != hit || resp.global_map != (hit && global_map)
+        || hit && (int'(resp.level) != level || resp.table_ppn != ppn)) begin
       fail($sformatf(
-           "vs lookup %0h: hit %0b L%0d %0h, expected hit %0b L%0d %0h",
+           "vs lookup %0h: hit %0b L%0d %0h global %0b, expected hit %0b L%0d %0h global %0b",
            vpn,
            resp.hit,
            resp.level,
            resp.table_ppn,
+           resp.global_map,
            hit,
            level,
-           ppn
+           ppn,
+           hit && global_map
            ));
     end
   endtask
 
   task automatic vs_put(bit [VMID_IDX_W-1:0] vmid, bit [CTX_IDX_W-1:0] ctx, bit [VPN_W-1:0] vpn,
-                        int level, bit [PPN_W-1:0] ppn);
+                        int level, bit [PPN_W-1:0] ppn, bit global_map = 1'b0);
     vs_fill_q.push_back('{vmid_idx: vmid, ctx_idx: ctx,
                         epoch: '{vs_epoch: vs_epoch[vmid], ctx_epoch: cx_epoch[ctx]}, vpn: vpn,
-                        level: 2'(level), table_ppn: ppn});
+                        level: 2'(level), table_ppn: ppn, global_map: global_map});
     run(2);
   endtask
 
@@ -1390,6 +1428,7 @@ module tb_wc;
     case (test_name)
       "vswc_levels": test_vswc_levels();
       "vswc_fence": test_vswc_fence();
+      "vswc_global": test_vswc_global();
       "gtlb_sizes": test_gtlb_sizes();
       "gtlb_replace": test_gtlb_replace();
       "gtlb_epoch": test_gtlb_epoch();

@@ -38,7 +38,8 @@ task automatic test_vswc_levels();
       epoch: '{vs_epoch: vs_epoch[1] - 1'b1, ctx_epoch: cx_epoch[64]},
       vpn: page ^ (VPN_W'(1) << 20),
       level: 2'd0,
-      table_ppn: random_ppn()
+      table_ppn: random_ppn(),
+      global_map: 1'b0
   };
   vs_fill_q.push_back(fill);
   fill.epoch = '{vs_epoch: vs_epoch[1], ctx_epoch: cx_epoch[64] - 1'b1};
@@ -118,7 +119,7 @@ task automatic test_vswc_fence();
   next_kill = '0;
   next_kill.valid = 1'b1;
   next_kill.ctx_mask[9] = 1'b1;
-  vs_fill_q.push_back('{1, 9, '{vs_epoch[1], cx_epoch[9]}, page, 2'd1, random_ppn()});
+  vs_fill_q.push_back('{1, 9, '{vs_epoch[1], cx_epoch[9]}, page, 2'd1, random_ppn(), 1'b0});
   step();
   run(2);
   vs_expect(1, 9, page, 0, 0, '0);
@@ -128,7 +129,7 @@ task automatic test_vswc_fence();
   next_va_probe.valid = 1'b1;
   next_va_probe.vpn = page ^ (VPN_W'(1) << 30);
   next_va_probe.vmid_mask[1] = 1'b1;
-  vs_fill_q.push_back('{1, 9, '{vs_epoch[1], cx_epoch[9]}, page, 2'd0, side});
+  vs_fill_q.push_back('{1, 9, '{vs_epoch[1], cx_epoch[9]}, page, 2'd0, side, 1'b0});
   step();
   run(2);
   vs_expect(1, 9, page, 1, 0, side);
@@ -137,7 +138,7 @@ task automatic test_vswc_fence();
   next_va_probe.valid = 1'b1;
   next_va_probe.vpn = page;
   next_va_probe.vmid_mask[1] = 1'b1;
-  vs_fill_q.push_back('{1, 9, '{vs_epoch[1], cx_epoch[9]}, page, 2'd3, random_ppn()});
+  vs_fill_q.push_back('{1, 9, '{vs_epoch[1], cx_epoch[9]}, page, 2'd3, random_ppn(), 1'b0});
   step();
   run(2);
   vs_expect(1, 9, page, 0, 0, '0);
@@ -152,6 +153,104 @@ task automatic test_vswc_fence();
   rate_va_probe = 80;
   rate_stale = 5;
   run(6000);
+endtask
+
+// g bit of the answering table, which is the deepest match
+task automatic test_vswc_global();
+  bit [VPN_W-1:0] page;
+  bit [VPN_W-1:0] other;
+  bit [PPN_W-1:0] table_ppn[4];
+  bit global_map[4];
+  bit first;
+  int deepest;
+  int global_hits;
+  int local_hits;
+  int fenced_hits;
+
+  page  = pick_page();
+  first = $urandom_range(0, 1) != 0;
+  vs_expect(1, 64, page, 0, 0, '0);
+
+  // every level with the bit set and clear, the second round replacing the first
+  for (int round = 0; round < 2; round++) begin
+    for (int level = 3; level >= 0; level--) begin
+      global_map[level] = first ^ level[0] ^ round[0];
+      table_ppn[level]  = random_ppn();
+      vs_put(1, 64, page, level, table_ppn[level], global_map[level]);
+      deepest = round == 0 ? level : 0;
+      vs_expect(1, 64, page, 1, deepest, table_ppn[deepest], global_map[deepest]);
+    end
+
+    for (int level = 0; level < 4; level++) begin
+      other = page ^ (VPN_W'(1) << (9 * level + $urandom_range(0, 8)));
+      if (level == 3) other = page ^ (VPN_W'(1) << 27);
+      vs_expect(1, 64, other, 1, level, table_ppn[level], global_map[level]);
+    end
+    vs_expect(1, 64, page ^ (VPN_W'(1) << 36), 0, 0, '0);
+  end
+
+  // the same table in another context keeps its own bit
+  vs_put(1, 3, page, 0, table_ppn[0], !global_map[0]);
+  vs_expect(1, 3, page, 1, 0, table_ppn[0], !global_map[0]);
+  vs_expect(1, 64, page, 1, 0, table_ppn[0], global_map[0]);
+
+  // a kill in the lookup cycle
+  vs_put(1, 64, page, 0, table_ppn[0], 1'b1);
+  vs_expect(1, 64, page, 1, 0, table_ppn[0], 1'b1);
+  next_kill = '0;
+  next_kill.valid = 1'b1;
+  next_kill.ctx_mask[3] = 1'b1;
+  vs_expect(1, 64, page, 1, 0, table_ppn[0], 1'b1);
+  next_kill = '0;
+  next_kill.valid = 1'b1;
+  next_kill.ctx_mask[64] = 1'b1;
+  vs_expect(1, 64, page, 0, 0, '0);
+  vs_expect(1, 64, page, 0, 0, '0);
+
+  // probes in the lookup cycle, on and off the path of the deepest match
+  for (int level = 3; level >= 0; level--) begin
+    table_ppn[level] = random_ppn();
+    vs_put(2, 9, page, level, table_ppn[level], 1'b1);
+  end
+  next_va_probe = '0;
+  next_va_probe.valid = 1'b1;
+  next_va_probe.vpn = page ^ (VPN_W'(1) << 9);
+  next_va_probe.vmid_mask[2] = 1'b1;
+  vs_expect(2, 9, page, 1, 0, table_ppn[0], 1'b1);
+  vs_expect(2, 9, page ^ (VPN_W'(1) << 9), 0, 0, '0);
+  next_va_probe = '0;
+  next_va_probe.valid = 1'b1;
+  next_va_probe.vpn = page;
+  next_va_probe.ctx_mask[3] = 1'b1;
+  vs_expect(2, 9, page, 1, 0, table_ppn[0], 1'b1);
+  next_va_probe = '0;
+  next_va_probe.valid = 1'b1;
+  next_va_probe.vpn = page ^ VPN_W'($urandom_range(0, 511));
+  next_va_probe.ctx_mask[9] = 1'b1;
+  vs_expect(2, 9, page, 0, 0, '0);
+  vs_expect(2, 9, page, 0, 0, '0);
+
+  // random fills of both kinds against the model
+  global_hits = stat_vs_global_hits;
+  local_hits = stat_vs_hits - stat_vs_global_hits;
+  fenced_hits = stat_vs_fenced_hits;
+  num_vmids = 3;
+  num_ctxs = 3;
+  region[0] = page;
+  rate_vs_req = 70;
+  rate_vs_fill = 40;
+  rate_kill = 40;
+  rate_va_probe = 160;
+  rate_stale = 5;
+  run(8000);
+  global_hits = stat_vs_global_hits - global_hits;
+  local_hits  = stat_vs_hits - stat_vs_global_hits - local_hits;
+  fenced_hits = stat_vs_fenced_hits - fenced_hits;
+  $display("vswc_global: %0d global hits, %0d other hits, %0d hits fenced in their cycle",
+           global_hits, local_hits, fenced_hits);
+  if (global_hits < 200 || local_hits < 200 || fenced_hits < 40) begin
+    fail("too few hits of either kind or too few fenced in their lookup cycle");
+  end
 endtask
 
 // every g leaf size, latency per probed size and offsets within the leaf
@@ -755,7 +854,7 @@ task automatic test_reset();
     quiet();
     enter_reset($urandom_range(1, 4));
     vs_req_q.push_back('{walker: 4'd2, vmid_idx: 1, ctx_idx: 3, vpn: pick_page()});
-    vs_fill_q.push_back('{1, 3, '{8'd0, 8'd0}, region[0], 2'd2, random_ppn()});
+    vs_fill_q.push_back('{1, 3, '{8'd0, 8'd0}, region[0], 2'd2, random_ppn(), 1'b0});
     g_req_q.push_back('{walker: 4'd7, vmid_idx: 1, gppn: pick_page()});
     g_fill_q.push_back('{1, 8'd0, region[0], SIZE_4K, random_ppn(), '0, '0});
     gw_fill_q.push_back('{1, 8'd0, region[0], 2'd0, random_ppn()});
