@@ -286,6 +286,28 @@ Tests
        page in a row, so that each L2-hit refill replaces the host entry of
        the address being looked up. Every answer must be the guest
        translation.
+   * - perm_mix
+     - Eight cores send bursts of translations to one page of a small set,
+       in four VMs (Sv48 over Sv48x4, Sv39 over Sv39x4, Sv39 over Sv48x4 and
+       Sv48 over Sv39x4, with two or three ASIDs each and a VS-bare context
+       in two of them) and in three host contexts (Sv48). A burst is three
+       to six requests back to back on one core, or one to three on each of
+       two to eight cores from one cycle, with loads, stores, fetches and
+       HLVX, S and U mode, SUM, MXR and VMXR drawn freely. The VS leaves are
+       read-only, execute-only, RX, RW with D clear or set, or RWX, with U
+       set or clear. Some final pages have no G leaf or a restricted one,
+       and one leaf table of each VM faults on its implicit read. A leaf
+       table and a directory entry have G set on the pointer above them and
+       are mapped alike in every ASID of their group, and a private region
+       is mapped differently in each. More than half of the bursts follow a
+       fence that removes the page, so that their requests miss together.
+       About every sixth burst a VS or G leaf changes under a covering
+       fence, in every ASID and without an ASID in the fence for a global
+       page. Random fences of every form and five memory latency profiles
+       are mixed in. The outcomes are printed by exception code, and the
+       test fails unless some burst was taken in one cycle on two cores,
+       some back to back on one core, and some had a VS page fault and a
+       request that passed the VS check walked together.
    * - global_bare
      - Sixteen global 4K VS leaves of an Sv39 context over Sv48x4, whose
        addresses are also guest-physical pages of the same VMID. Each page is

@@ -192,6 +192,7 @@ package tb_pkg;
   `include "tb_rules_tests.svh"
   `include "tb_walk_fault_tests.svh"
   `include "tb_walk_cache_tests.svh"
+  `include "tb_perm_mix_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -421,6 +422,10 @@ package tb_pkg;
       end
       "global_path": begin
         tb_global_path_test test = new(env);
+        return test;
+      end
+      "perm_mix": begin
+        tb_perm_mix_test test = new(env);
         return test;
       end
       default: return create_rules_test(name, env);
