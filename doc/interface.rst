@@ -562,8 +562,9 @@ A translation reached through a VS entry with G set, leaf or pointer (an S
 entry when ``virt`` is clear), is shared by every ASID of its VMID, or every
 host context, so that a lookup of any of them can hit the entry that its walk
 filled. It never serves a context with ``virt`` set and vsatp bare. A global
-range must be mapped alike in every address space that contains it, otherwise
-the answer may come from any of those mappings.
+range must be mapped alike in every address space that contains it, the AXI
+responses of its page-table reads included, otherwise the answer may come from
+any of those mappings.
 
 The block does not update A or D bits. A leaf with A clear is a fault. A store
 to a leaf with D clear is a permission fault.
