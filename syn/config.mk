@@ -46,12 +46,12 @@ export PLACE_DENSITY = 0.55
 
 # Hold is repaired on estimated wires, and routed wires at the fast corner come out a few ps short
 # of that (0.3 ps in dkt_sdn_relookup, 5.2 ps in dkt_walk, 0.2 ps in dkt_l2_collect, 3.4 ps in
-# dkt_sdn, 5.3 ps in dkt_ctx, 3.5 ps in dkt_l2_front, 2.8 ps in dkt_l1_slice), so the repair aims
-# above zero. A wide margin makes the resizer run out of hold buffers in clock tree synthesis on
-# units whose inputs reach flops directly (at 20 ps in dkt_sdn_relookup, 10 ps in dkt_l2_probe,
-# 5 ps in dkt_sdn), so only the units that missed get 10 ps, and dkt_sdn and dkt_l2_front get
-# twice the default share of buffers.
-export HOLD_SLACK_MARGIN = $(if $(filter dkt_walk dkt_l2_collect dkt_ctx dkt_sdn dkt_l2_front dkt_l1_slice,$(DKT_UNIT)),10,2)
+# dkt_sdn, 5.3 ps in dkt_ctx, 3.5 ps in dkt_l2_front, 2.8 ps in dkt_l1_slice, 2.4 ps in
+# dkt_wsched), so the repair aims above zero. A wide margin makes the resizer run out of hold
+# buffers in clock tree synthesis on units whose inputs reach flops directly (at 20 ps in
+# dkt_sdn_relookup, 10 ps in dkt_l2_probe, 5 ps in dkt_sdn), so only the units that missed get
+# 10 ps, and dkt_sdn and dkt_l2_front get twice the default share of buffers.
+export HOLD_SLACK_MARGIN = $(if $(filter dkt_walk dkt_l2_collect dkt_ctx dkt_sdn dkt_l2_front dkt_l1_slice dkt_wsched,$(DKT_UNIT)),10,2)
 ifneq ($(filter dkt_sdn dkt_l2_front,$(DKT_UNIT)),)
 export PRE_CTS_TCL = $(DKT_ROOT)/syn/cts_buffers.tcl
 export DKT_MAX_BUFFER_PERCENT = 40
