@@ -12,10 +12,11 @@ module dkt_wsched_formal
   input logic clk_i,
   input logic rst_ni,
 
-  input logic [LANES-1:0]               miss_valid_i,
-  input logic [LANES-1:0][NUMBER_W-1:0] miss_number_i,
-  input logic [LANES-1:0]               miss_vpn_i,
-  input logic [LANES-1:0]               miss_ctx_i,
+  input logic     [LANES-1:0]               miss_valid_i,
+  input logic     [LANES-1:0][NUMBER_W-1:0] miss_number_i,
+  input logic     [LANES-1:0]               miss_vpn_i,
+  input logic     [LANES-1:0]               miss_ctx_i,
+  input vs_need_t [SLOTS-1:0]               slot_need_i,
 
   input logic                   start_ready_i,
   input logic [    WALKERS-1:0] attach_ok_i,
@@ -56,6 +57,8 @@ module dkt_wsched_formal
   logic [SLOTS-1:0] owned_q;
   logic [SLOTS-1:0][1:0] slot_key_q;
   logic [SLOTS-1:0] key_matches;
+  vs_need_t [WALKERS-1:0] walker_need;
+  vs_need_t [WALKERS-1:0] need_expected_q;
 
   // a lane holds its miss until taken, and offers only a slot that is neither owned nor offered
   always_comb begin
@@ -152,6 +155,8 @@ module dkt_wsched_formal
     .start_o           (start),
     .walker_free_i     (walker_free),
     .walker_attach_ok_i(walker_attach_ok),
+    .slot_need_i       (slot_need_i),
+    .walker_need_o     (walker_need),
     .done_valid_i      (done_valid),
     .done_ready_o      (done_ready),
     .done_i            (done),
@@ -202,6 +207,29 @@ module dkt_wsched_formal
                                 && key.ctx_idx == CTX_IDX_W'(slot_key_q[slot][0]));
   end
 
+  // classes of the slots each walker holds, one cycle late
+  for (genvar walker = 0; walker < WALKERS; walker++) begin : g_walker_need
+    vs_need_t need_d;
+
+    always_comb begin
+      need_d = '0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (owned_q[slot] && !u_sched.owner_q[slot].pending
+            && u_sched.owner_q[slot].index == RECORD_W'(walker)) begin
+          need_d |= slot_need_i[slot];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        need_expected_q[walker] <= '0;
+      end else begin
+        need_expected_q[walker] <= need_d;
+      end
+    end
+  end
+
   // environment as the unit expects it
   EnvDoneFromBusy :
   assert property (@(posedge clk_i) !rst_ni || !done_valid || u_sched.walker_busy_q[done_walker_i]);
@@ -235,6 +263,8 @@ module dkt_wsched_formal
   assert property (@(posedge clk_i) !rst_ni || (released & ~owned_q) == '0);
   OwnerKeyMatches :
   assert property (@(posedge clk_i) !rst_ni || key_matches == '1);
+  WalkerNeedFromSlots :
+  assert property (@(posedge clk_i) !rst_ni || walker_need == need_expected_q);
 
 `ifdef FORMAL
   ReleaseTwo :

@@ -51,10 +51,21 @@ module tb_wsched;
     int min_full_attach;
     int min_poison_alloc;
     int min_done_key;
+    int min_walker_attach;
     int min_most_passed;
     int min_first_access;
     int min_resets;
+    int need_change_per_mille;
+    int min_start_join;
+    int min_need_walks;
+    int min_need_changes;
   } knobs_t;
+
+  typedef struct {
+    int cycle;
+    vs_need_t seen;
+    vs_need_t [NUM_SLOTS-1:0] slot_need;
+  } need_record_t;
 
   logic clk;
   logic rst_n;
@@ -73,6 +84,8 @@ module tb_wsched;
   walk_done_t done;
   walk_bcast_t bcast;
   ctx_ref_t [PENDING_DEPTH-1:0] pending_ref;
+  vs_need_t [NUM_SLOTS-1:0] slot_need;
+  vs_need_t [NUM_WALKERS-1:0] walker_need;
 
   dkt_wsched u_dut (
     .clk_i             (clk),
@@ -85,6 +98,8 @@ module tb_wsched;
     .start_o           (start),
     .walker_free_i     (walker_free),
     .walker_attach_ok_i(walker_attach_ok),
+    .slot_need_i       (slot_need),
+    .walker_need_o     (walker_need),
     .done_valid_i      (done_valid),
     .done_ready_o      (done_ready),
     .done_i            (done),
@@ -98,6 +113,7 @@ module tb_wsched;
   knobs_t knobs;
   string test_name;
   longint unsigned rng_state;
+  longint unsigned need_rng_state;
   int cycle;
   int since_reset;
   int reset_left;
@@ -125,6 +141,8 @@ module tb_wsched;
   logic [VPN_W-1:0] walker_vpn[NUM_WALKERS];
   bit done_held;
   int done_walker;
+  int walker_start_cycle[NUM_WALKERS];
+  need_record_t need_history[NUM_WALKERS][$];
 
   // scoreboard
   queue_entry_t pending_queue[$];
@@ -139,6 +157,12 @@ module tb_wsched;
   bit start_was_stalled;
   walk_start_t stalled_start;
   int start_wait;
+
+  // walker masks due in the next cycle
+  vs_need_t need_least[NUM_WALKERS];
+  vs_need_t need_most[NUM_WALKERS];
+  logic [NUM_SLOTS-1:0] need_slots[NUM_WALKERS];
+  vs_need_t [NUM_SLOTS-1:0] need_last;
 
   // statistics
   int count_misses;
@@ -155,6 +179,11 @@ module tb_wsched;
   int count_resets;
   int count_most_passed;
   int count_first_access;
+  int count_start_join;
+  int count_need_checks;
+  int count_need_open;
+  int count_need_walks;
+  int count_need_changes;
 
   // random numbers
   function automatic int unsigned random_below(int unsigned limit);
@@ -162,6 +191,25 @@ module tb_wsched;
     rng_state ^= rng_state >> 7;
     rng_state ^= rng_state << 17;
     return limit == 0 ? 0 : int'(rng_state % longint'(limit));
+  endfunction
+
+  // The masks draw from a generator of their own, so that they leave the traffic of every
+  // seed as it was.
+  function automatic int unsigned need_below(int unsigned limit);
+    need_rng_state ^= need_rng_state << 13;
+    need_rng_state ^= need_rng_state >> 7;
+    need_rng_state ^= need_rng_state << 17;
+    return limit == 0 ? 0 : int'(need_rng_state % longint'(limit));
+  endfunction
+
+  // mostly one class, so that the union of merged slots shows which ones were taken
+  function automatic vs_need_t random_need();
+    int unsigned kind;
+
+    kind = need_below(10);
+    if (kind == 0) return '0;
+    if (kind < 7) return vs_need_t'(1) << need_below(VS_NEED_W);
+    return vs_need_t'(need_below(1 << VS_NEED_W));
   endfunction
 
   function automatic bit chance(int per_mille);
@@ -203,9 +251,14 @@ module tb_wsched;
         min_full_attach: 0,
         min_poison_alloc: 0,
         min_done_key: 1,
+        min_walker_attach: 1,
         min_most_passed: 0,
         min_first_access: 0,
-        min_resets: 0
+        min_resets: 0,
+        need_change_per_mille: 300,
+        min_start_join: 0,
+        min_need_walks: 100,
+        min_need_changes: 100
     };
 
     case (test_name)
@@ -251,6 +304,19 @@ module tb_wsched;
         knobs.done_hold_per_mille = 700;
         knobs.release_max = 6;
       end
+      "need_masks": begin
+        knobs.ctx_count = 2;
+        knobs.vpn_count = 6;
+        knobs.miss_per_mille = 500;
+        knobs.burst_per_mille = 150;
+        knobs.start_ready_per_mille = 250;
+        knobs.latency_max = 60;
+        knobs.need_change_per_mille = 1000;
+        knobs.min_four_merge = 100;
+        knobs.min_start_join = 50;
+        knobs.min_walker_attach = 500;
+        knobs.min_need_changes = 50000;
+      end
       "reset_traffic": begin
         knobs.ctx_count = 3;
         knobs.vpn_count = 8;
@@ -289,6 +355,10 @@ module tb_wsched;
     for (int walker = 0; walker < NUM_WALKERS; walker++) begin
       walker_state[walker] = WALKER_FREE;
       walker_poisoned[walker] = 1'b0;
+      need_history[walker].delete();
+      need_least[walker] = '0;
+      need_most[walker]  = '0;
+      need_slots[walker] = '0;
     end
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       slot_state[slot] = SLOT_FREE;
@@ -448,6 +518,10 @@ module tb_wsched;
 
     start_ready = chance(knobs.start_ready_per_mille) && !in_stall();
 
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (need_below(1000) < knobs.need_change_per_mille) slot_need[slot] = random_need();
+    end
+
     for (int walker = 0; walker < NUM_WALKERS; walker++) begin
       walker_free[walker] = walker_state[walker] == WALKER_FREE;
       walker_attach_ok[walker] = walker_attachable(walker);
@@ -468,6 +542,7 @@ module tb_wsched;
     if (start_valid) fail("start_valid during reset");
     if (done_ready) fail("done_ready during reset");
     if (bcast.valid) fail("broadcast during reset");
+    if (walker_need != '0) fail("walker need during reset");
     for (int entry = 0; entry < PENDING_DEPTH; entry++) begin
       if (pending_ref[entry].valid) fail("pending reference during reset");
     end
@@ -648,6 +723,90 @@ module tb_wsched;
     if (accepted == MISS_LANES && all_same) count_four_merge++;
   endfunction
 
+  // A walker shows in each cycle the masks that its slots offered in the cycle before, over the
+  // slots that it held then, so the model state is read here before this cycle's handshakes. A
+  // slot that matched several records when it was accepted may sit with any of them, so the
+  // mask must contain those of the slots that can only be this walker's and nothing beyond
+  // those that can be. check_need_history settles these cases at the broadcast.
+  function automatic void check_needs();
+    for (int walker = 0; walker < NUM_WALKERS; walker++) begin
+      vs_need_t least;
+      vs_need_t most;
+      logic [NUM_SLOTS-1:0] held;
+      bit busy;
+
+      if ((walker_need[walker] & ~need_most[walker]) != '0
+          || (need_least[walker] & ~walker_need[walker]) != '0) begin
+        fail($sformatf(
+             "walker %0d need %03h, expected at least %03h and within %03h",
+             walker,
+             walker_need[walker],
+             need_least[walker],
+             need_most[walker]
+             ));
+      end
+
+      busy = walker_state[walker] inside {WALKER_BUSY, WALKER_FINISHED};
+      if (busy) begin
+        count_need_checks++;
+        if (need_least[walker] != need_most[walker]) count_need_open++;
+        need_history[walker].push_back('{cycle: cycle, seen: walker_need[walker],
+                                       slot_need: need_last});
+      end
+
+      // due next cycle
+      least = '0;
+      most  = '0;
+      held  = '0;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (!busy || slot_state[slot] != SLOT_WAIT) continue;
+        if (!has_token(slot, walker_serial[walker])) continue;
+        held[slot] = 1'b1;
+        most |= slot_need[slot];
+        if (slot_tokens[slot].size() == 1) least |= slot_need[slot];
+      end
+
+      // the mask moved while the walker kept its slots
+      if (busy && least == most && need_least[walker] == need_most[walker]
+          && held == need_slots[walker] && least != need_least[walker]) begin
+        count_need_changes++;
+      end
+
+      need_least[walker] = least;
+      need_most[walker]  = most;
+      need_slots[walker] = held;
+    end
+  endfunction
+
+  // A slot named by the broadcast was held from the cycle after its handshake, or after the
+  // start if it waited in the pending entry, and the mask follows a cycle later.
+  function automatic void check_need_history(int walker, logic [NUM_SLOTS-1:0] slots);
+    foreach (need_history[walker][index]) begin
+      need_record_t record;
+      vs_need_t expected;
+
+      record   = need_history[walker][index];
+      expected = '0;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (slots[slot] && slot_since[slot] < record.cycle - 1
+            && walker_start_cycle[walker] < record.cycle - 1) begin
+          expected |= record.slot_need[slot];
+        end
+      end
+      if (record.seen != expected) begin
+        fail($sformatf(
+             "walker %0d need %03h in cycle %0d, its broadcast slots give %03h",
+             walker,
+             record.seen,
+             record.cycle,
+             expected
+             ));
+        break;
+      end
+    end
+    count_need_walks++;
+  endfunction
+
   function automatic void check_start();
     queue_entry_t head;
     int serial;
@@ -697,9 +856,14 @@ module tb_wsched;
     count_starts++;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       foreach (slot_tokens[slot][index]) begin
-        if (slot_tokens[slot][index] == -head.id - 1) slot_tokens[slot][index] = serial;
+        if (slot_tokens[slot][index] == -head.id - 1) begin
+          slot_tokens[slot][index] = serial;
+          if (slot_since[slot] == cycle && slot_tokens[slot].size() == 1) count_start_join++;
+        end
       end
     end
+    need_history[start.walker].delete();
+    walker_start_cycle[start.walker] = cycle;
 
     walker_state[start.walker] = WALKER_BUSY;
     walker_poisoned[start.walker] = 1'b0;
@@ -745,6 +909,7 @@ module tb_wsched;
 
     serial = walker_serial[done_walker];
     count_dones++;
+    check_need_history(done_walker, slots);
     if (bcast.result != serial_result[serial]) fail("broadcast result differs from the walk");
     if (slots == '0) fail("broadcast with an empty mask");
 
@@ -769,6 +934,14 @@ module tb_wsched;
         end
       end
     end
+
+    // the slots of this cycle are now known exactly
+    need_least[done_walker] = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (slots[slot]) need_least[done_walker] |= slot_need[slot];
+    end
+    need_most[done_walker] = need_least[done_walker];
+    need_slots[done_walker] = slots;
 
     done_held = 1'b0;
     walker_state[done_walker] = WALKER_RELEASE;
@@ -817,6 +990,7 @@ module tb_wsched;
 
     if (rst_n) begin
       check_refs();
+      check_needs();
       check_lanes();
       check_start();
       check_done();
@@ -825,6 +999,7 @@ module tb_wsched;
     end else begin
       check_reset_outputs();
     end
+    need_last = slot_need;
 
     // reset in mid-traffic, released just after an edge so that the next
     // sampled cycle is the first one out of reset
@@ -852,6 +1027,8 @@ module tb_wsched;
     tb_unit_pkg::read_test_args("merge_random", test_name, seed);
     rng_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed);
     void'(random_below(1));
+    need_rng_state = 64'hc2b2_ae3d_27d4_eb4f ^ longint'(seed);
+    void'(need_below(1));
     set_knobs();
     build_keys();
 
@@ -865,6 +1042,7 @@ module tb_wsched;
     walker_attach_ok = '0;
     miss = '0;
     done = '0;
+    slot_need = '0;
     count_resets = 0;
     rst_n = 1'b1;
     #1;
@@ -884,7 +1062,7 @@ module tb_wsched;
 
     $display("test %s seed %0d, %0d cycles", test_name, seed, cycle);
     require("misses", count_misses, 1000);
-    require("walker attaches", count_walker_attach, 1);
+    require("walker attaches", count_walker_attach, knobs.min_walker_attach);
     require("pending attaches", count_pending_attach, 1);
     require("allocations", count_allocs, 100);
     require("starts", count_starts, 100);
@@ -895,6 +1073,11 @@ module tb_wsched;
     require("allocs past poison", count_poison_alloc, knobs.min_poison_alloc);
     require("same key at broadcast", count_done_key, knobs.min_done_key);
     require("resets", count_resets, knobs.min_resets);
+    require("joins at start", count_start_join, knobs.min_start_join);
+    require("need checks", count_need_checks, 1000);
+    require("open need checks", count_need_open, 0);
+    require("walks replayed", count_need_walks, knobs.min_need_walks);
+    require("need changes", count_need_changes, knobs.min_need_changes);
     require("most passed", count_most_passed, knobs.min_most_passed);
     require("access out of reset", count_first_access, knobs.min_first_access);
 
