@@ -1914,6 +1914,19 @@ Unit testbenches
    * - dv/unit/wsched
      - Four-lane merges, queue-full backpressure, oldest-first starts,
        poisoned walkers, and result broadcast with every slot exactly once.
+       The VS permission classes of every walker are predicted a cycle
+       ahead from the testbench's own record of the slots that the walker
+       holds and the classes that those slots offer in that cycle, and must
+       be zero for a free walker and in reset. A slot that matched several
+       records when it was accepted may sit with any of them, so until the
+       broadcast names its walker the check requires the classes of the
+       slots that can only belong to this walker and allows no class beyond
+       those of the slots that can. Every walk is then checked again cycle
+       by cycle against the classes that the slots of its broadcast offered.
+       need_masks changes the classes of every slot in every cycle and
+       requires 50,000 cycles in which a walker's classes change while it
+       keeps its slots. It also adds four-lane merges, misses that join an
+       entry in its start cycle and misses attached to busy walkers.
    * - dv/unit/walk
      - Every mode and leaf size at both stages, every structural fault, AXI
        errors at random and on every G-stage read of the final
@@ -1953,7 +1966,11 @@ Unit testbenches
      - VS walk cache levels and fences, G-TLB sizes, replacement, epochs, G
        walk cache, the lookup hold during a GPA probe, scrub and epoch wrap,
        and the L2 bank (replacement, scrub and the age guard against a probe
-       stream).
+       stream). Every VS answer must carry the G bit of the entry that
+       answers, and a miss carries none. vswc_global fills every level with
+       the bit set and clear, replaces entries with the other value, and
+       kills or probes a hit in its own lookup cycle, which must answer a
+       miss.
    * - dv/unit/l2
      - The 1G array alone at the reduced sizes (``DKT_SMALL``, four entries
        and four cores). huge_victim fills every entry, looks every page up
@@ -2166,6 +2183,11 @@ units' copies run in every unit and top-level test.
        holds that slot's own key (OwnedExact, ReleaseOwned, OwnerKeyMatches)
      - dkt_wsched, wrapper and unit
      - three sizes, below
+   * - The VS permission classes of each walker equal the OR of the
+       classes that its owned slots offered in the cycle before
+       (WalkerNeedFromSlots)
+     - dkt_wsched, wrapper
+     - three sizes, below
    * - A request is sent only while no earlier request of its requester is
        open, and a requester is taken only while none of its requests is
        held or open (OneOpenPerRequester, TakenOnlyWhenClosed)
@@ -2220,7 +2242,11 @@ three bits), with reset about once in 2,000 cycles.
        result payload is zero. In the unit, a slot is owned from the cycle
        after its miss handshake at a lane until the cycle after a result
        broadcast names it, and its key is the context index and page of that
-       miss.
+       miss. Every slot offers all twelve VS permission classes, which
+       change freely in every cycle. A register of the wrapper holds for
+       each walker the OR of the classes of the slots that the reference set
+       owns and whose owner in the unit is that walker, so the property
+       reads the unit's owners, which OwnerKeyMatches covers.
    * - dkt_walk_issue
      - The read flags of each walker (``want_read``, ``wait_read`` and the
        poison) are rebuilt with the equations of dkt_walk, and the step
