@@ -71,8 +71,10 @@ L2 requests of the slices and the walk results.
 - A 64-entry VS walk cache, a 512-entry 4-way G-stage TLB on SRAM macros and
   a 32-entry G walk cache.
 - Page faults, guest-page faults with the GPA for htval, and access faults
-  from AXI SLVERR and DECERR. A walk that ends on a malformed PTE or an
-  AXI error fills nothing.
+  from AXI SLVERR and DECERR, reported in walk order. A walk that ends on
+  a malformed PTE or an AXI error fills nothing, and so does a walk whose
+  VS leaf fails the VS permission check of every request it serves, which
+  ends at that leaf.
 - A 64-entry VMID table and a 128-entry context table with 8-bit epochs.
   Every entry carries its context index and epoch, so a fence that advances
   an epoch kills its entries in every array at once. Used bits and floors
