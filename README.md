@@ -214,6 +214,7 @@ figures on `MEASURE` lines.
 | Reads of a cold Sv48-over-Sv48x4 4K walk | 24 | 24 | `walk_reads` |
 | Reads of a walk with the VS walk cache and G-TLB warm | 1 | 1 | `walk_reads` |
 | Reads of cold walks of eight other modes and leaf sizes | the model's count | equal in every case | `walk_reads` |
+| Reads of cold walks that fault, at every entry and with two faults in one walk, VS permission faults included | the model's count | equal in every case | `walk_fault_reads`, `walk_fault_order` |
 | Context fence take-effect, every form, from its handshake | at most 2 cycles | 2 | `fence_take_effect` |
 | Eight cores fencing in one cycle, each from its own handshake | at most 2 cycles | 2 | `fence_all_cores` |
 | Eight cores fencing in one cycle with x0 forms (hfence.gvma, hfence.vvma, sfence.vma with V set and clear, broadcast), each from its own handshake | at most 2 cycles | 2 | `fence_x0_all_cores` |
