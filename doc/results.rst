@@ -11,14 +11,10 @@ Synthesis
 submodule alone, and times the netlist at 2.6 ns and the slow corner before
 placement. Only data pins are timed, because the reset still fans out
 unbuffered. ``scripts/synth_report`` prints the figures from the flow's
-reports. The last run, on commit 341c991, whose RTL is that of the README's
-commit, took 105 minutes on three CPUs beside layouts, a CI run and testbench
-sweeps. Its RTL has the release read and the later fixes (the relookup hold,
-the eviction pause of the fence grant, the free-entry count of the walk
-scheduler, the walker without its bare walk, the FIFO without its flush
-port, the shared first-set encoder of the walk scheduler merge and the
-shared alive flop of the G-TLB probe queue). An earlier run of older RTL
-peaked at 3.4 GB, and 4.7 GB in its timing step.
+reports. The last run, on commit 9005e16, whose RTL is that of the README's
+commit, took 56 minutes on two CPUs beside layouts, make gate and testbench
+runs. Its memory was not measured. An earlier run of older RTL peaked at
+3.4 GB, and 4.7 GB in its timing step.
 
 Worst slack is given by the unit of the endpoint, among the 20,000 worst
 endpoints of the block.
@@ -32,66 +28,75 @@ endpoints of the block.
      - Macros
      - Worst setup slack
    * - dkt_l1
-     - 675,256
-     - 87,262.3
+     - 676,521
+     - 87,466.1
      - 0
-     - +458.6 ps
+     - +354.5 ps
    * - dkt_l2
-     - 460,271
-     - 73,767.2
+     - 457,868
+     - 73,578.2
      - 64
-     - above +510.4 ps
+     - above +606.9 ps
    * - dkt_ctx
-     - 239,844
-     - 29,902.3
+     - 239,342
+     - 29,961.0
      - 0
-     - above +510.4 ps
+     - above +606.9 ps
    * - dkt_walk
-     - 139,441
-     - 18,786.7
+     - 139,761
+     - 18,769.1
      - 0
-     - above +510.4 ps
+     - above +606.9 ps
    * - dkt_vswc
-     - 115,659
-     - 13,522.7
+     - 115,995
+     - 13,613.1
      - 0
-     - above +510.4 ps
+     - above +606.9 ps
    * - dkt_gtlb
-     - 61,066
-     - 10,235.7
+     - 60,917
+     - 10,221.3
      - 8
-     - above +510.4 ps
-   * - dkt_sdn
-     - 30,937
-     - 4,223.2
-     - 0
-     - above +510.4 ps
+     - above +606.9 ps
    * - dkt_wsched
-     - 29,505
-     - 3,699.5
+     - 47,838
+     - 5,444.0
      - 0
-     - above +510.4 ps
+     - above +606.9 ps
+   * - dkt_sdn
+     - 30,934
+     - 4,223.0
+     - 0
+     - above +606.9 ps
    * - dkt_sdn_relookup
-     - 2,032
-     - 278.6
+     - 2,030
+     - 275.2
      - 0
-     - above +510.4 ps
+     - above +606.9 ps
    * - dkt_scrub
      - 315
      - 41.1
      - 0
-     - above +510.4 ps
+     - above +606.9 ps
 
-The block has 1,754,326 cells and 241,719.4 um2 with its 72 macros. The
-worst endpoints are the ready outputs of the core request
-ports (+371.7 ps to +432.7 ps). Their path is a port-to-port path from the
-tree straps through the fence hold and grant of dkt_sdn and the request skid
-of a slice, 618 ps between the 780 ps delays of the two ports. The straps are
+The block has 1,771,521 cells and 243,592.0 um2 with its 72 macros. The
+worst endpoints are the miss slot registers of a slice (+354.5 ps), on a path
+from the result register of an L2 bank through the L2 response of the slice
+into the result write of a slot, and then the ready outputs of the core
+request ports (+371.7 ps to +432.7 ps). The port path runs from the tree
+straps through the fence hold and grant of dkt_sdn and the request skid of a
+slice, 618 ps between the 780 ps delays of the two ports. The straps are
 static, so this path is timed only because the SDC gives every port the same
-delay. The worst flop endpoints are the miss slot registers of a slice
-(+458.6 ps).
+delay. dkt_wsched grew from 29,505 to 47,838 cells, for the VS permission
+classes that it forms for each walker from the slots that it holds.
 
-The run on commit 87d546f had 1,754,392 cells and the same worst slacks. The
+The run on commit 341c991 had 1,754,326 cells and 241,719.4 um2, with the
+same port path at +371.7 ps and its worst flop endpoint at +458.6 ps in the
+same miss slot registers. A run on commit d83db02, whose scheduler gathered
+the classes when a miss was accepted, had 1,768,602 cells and its worst flop
+endpoint at +468.7 ps.
+
+The run on commit 87d546f had 1,754,392 cells and the worst slacks of the run
+on 341c991. The
 run before it, on commit 081d8bd (kill copies of dkt_ctx, before the
 release read), had 1,758,900 cells and +314.6 ps on the same port path, with
 its worst flop endpoint at +520.5 ps in the same miss slot registers.
@@ -311,18 +316,19 @@ Results
 ~~~~~~~
 
 The README figures come from one whole run of ``make gate`` on commit
-341c991, with ``JOBS=2`` on a machine of eight CPUs shared with two layouts
-and other builds and simulations, at a load average of about 10. The netlist
-has 318,998 cells (53,911.3 um2, 40 macros) and instantiates two sequential
-cells, DFFHQx4 (24,535) and DFFASRHQNx1 (11,848), and both have a model of the
-block's own. The smoke on the netlist gives the figures of the RTL (12
-responses, 1,001 cycles, 98 memory reads). It runs without the checks that
-need signals inside the block, and prints that the fence admission and
+5b2f1ee, whose RTL is that of the README's commit, with ``JOBS=2`` on a
+machine of eight CPUs shared with a full-size synthesis, three layouts and
+testbench runs, at a load average of about 14. It took 20 minutes. The
+netlist has 320,164 cells (54,060.8 um2, 40 macros) and instantiates two
+sequential cells, DFFHQx4 (24,578) and DFFASRHQNx1 (11,969), and both have a
+model of the block's own. The smoke on the netlist gives the figures of the
+RTL (12 responses, 1,001 cycles, 98 memory reads). It runs without the checks
+that need signals inside the block, and prints that the fence admission and
 restart hold checks are off (``doc/verification.rst``). The time and the
 largest process of each step, as ``scripts/gate`` prints them, are listed
-below. Earlier runs passed on commit 0b5f885 with 317,798 cells, on commit
-30c80b3, whose RTL is that of 0b5f885, and on commit 7900680 with 318,868
-cells.
+below. Earlier runs passed on commit 341c991 with 318,998 cells, on commit
+0b5f885 with 317,798 cells, on commit 30c80b3, whose RTL is that of 0b5f885,
+and on commit 7900680 with 318,868 cells.
 
 .. list-table::
    :header-rows: 1
@@ -331,26 +337,26 @@ cells.
      - Wall time
      - Largest process
    * - Comparison of the 9 flop models with the PDK's (Icarus)
-     - 98 s
+     - 131 s
      - 0.01 GB
    * - ``dv/tb`` build at the reduced sizes on the RTL
-     - 113 s
-     - 0.32 GB
+     - 214 s
+     - 0.33 GB
    * - Smoke on the RTL
      - 0 s
      - 0.02 GB
    * - Synthesis of the reduced sizes
-     - 364 s
+     - 384 s
      - 1.06 GB
    * - ``dv/tb`` build on the netlist, 18 blocks
-     - 516 s
+     - 416 s
      - 1.00 GB
    * - Smoke on the netlist
-     - 3 s
+     - 4 s
      - 0.04 GB
    * - Reset check (Icarus build and run)
-     - 61 s
-     - 3.49 GB
+     - 59 s
+     - 3.51 GB
 
 The routed netlist of a unit has not been simulated, and whether it could be
 was not tried.
@@ -391,9 +397,27 @@ each unit and of the whole run.
 Unit runs
 ~~~~~~~~~
 
-The README lists the last run of each unit and the commit it ran on, and
-every unit last ran on commit 341c991, whose RTL and flow files are those of
-the release. dkt_ctx ran alone with eight cores (4,929 s, 18.3 GB in
+The README lists the last run of each unit and the commit it ran on. The
+four units whose RTL changed with the VS permission classes and the global
+bit of the VS walk cache were laid out again: dkt_walk and dkt_vswc on commit
+d83db02, two at a time with three cores each (7,510 s and 2,339 s) beside a
+full-size synthesis, make gate and testbench runs, dkt_wsched on commit
+cf290b0 (979 s, two cores) and dkt_l1_slice on commit 0b1baca (2,761 s, three
+cores). On commit d83db02 dkt_l1_slice missed hold at the fast corner by
+0.8 ps on one endpoint with the 2 ps margin (4,852 s), and on commit 9005e16
+dkt_wsched missed by 0.4 ps (1,175 s), so both now repair hold with 10 ps.
+
+Later commits left the netlists of these units as laid out, and left those
+of the other ten units as they were on commit 341c991. This was checked by
+elaborating each unit at the reduced sizes with Yosys (``read_slang`` of the
+sources of ``rtl/dkt_top.f`` with ``-DDKT_SMALL -DDKT_ASAP7_MACROS
+-DSYNTHESIS``, then ``hierarchy``, ``proc``, ``flatten``, ``opt -full``,
+``opt_clean -purge`` and ``rename -enumerate``) on the commit of its layout
+and on commit 9005e16, whose RTL is that of the README's commit. The written
+RTLIL of the two commits differs only in its source-line attributes. The
+check was run by hand and is not a make target.
+
+The earlier runs of every unit were on commit 341c991. dkt_ctx ran alone with eight cores (4,929 s, 18.3 GB in
 detailed routing) beside testbench sweeps, and then dkt_sdn, dkt_l2_huge,
 dkt_l2_front, dkt_vswc, dkt_l2_probe, dkt_wsched, dkt_scrub and
 dkt_sdn_relookup two at a time with three cores each (6,498 s for the run:

@@ -2702,7 +2702,7 @@ Results
 ~~~~~~~
 
 The figures come from the ``make coverage`` of one ``bash .ci/run`` on a
-clean clone of commit de353ed with an empty HOME, 178 runs, all passing. The
+clean clone of commit b373246 with an empty HOME, 187 runs, all passing. The
 target reported them as met and listed the four points below as missed.
 
 =========  ============  =======  ==========  =======
@@ -2710,16 +2710,16 @@ Unit       Lines         Share    Branches    Share
 =========  ============  =======  ==========  =======
 ctx        174 of 174    100.0%   104 of 104  100.0%
 dkt_top    32 of 32      100.0%   21 of 22    95.5%
-l1         113 of 113    100.0%   144 of 144  100.0%
+l1         116 of 116    100.0%   146 of 146  100.0%
 l2         264 of 264    100.0%   116 of 116  100.0%
 lib        66 of 66      100.0%   40 of 42    95.2%
 pte        13 of 13      100.0%   6 of 6      100.0%
 scrub      15 of 15      100.0%   14 of 14    100.0%
 sdn        122 of 122    100.0%   110 of 110  100.0%
-walk       277 of 277    100.0%   96 of 96    100.0%
-wc         173 of 173    100.0%   111 of 112  99.1%
-wsched     66 of 66      100.0%   54 of 54    100.0%
-total      1315 of 1315  100.0%   816 of 820  99.5%
+walk       283 of 283    100.0%   96 of 96    100.0%
+wc         175 of 175    100.0%   111 of 112  99.1%
+wsched     70 of 70      100.0%   58 of 58    100.0%
+total      1330 of 1330  100.0%   822 of 826  99.5%
 =========  ============  =======  ==========  =======
 
 All four cover properties of the RTL (FourLaneMerge, QueueFullBackpressure,

@@ -177,15 +177,13 @@ report or report section.
 ### Times
 
 Wall times of `bash .ci/run` on clean clones with an empty HOME. On commit
-de353ed, whose RTL, scripts and CI entry are those of this README's commit
-and whose tests are those of this commit but for fence_fill_size and
-fence_walk_cache (24 runs) and the change of fence_fill_race that lets them
-set the page size, `bash .ci/run` passed in 2,668 s with `JOBS=5` on eight CPUs
-that it shared with a layout, helper builds and a testbench sweep run (load
-average about 9): make test 1,778 s with 265 passing runs and 10 known runs
-(floor_park, floor_note_park, walk_fault_order and global_path), make
-mutants 890 s (33 killed, 1 proved, 2 waived), and make lint 215 s, make
-elab 90 s and make formal 59 s beside make test. The table below comes from
+b373246, whose RTL, scripts, tests and CI entry are those of this README's
+commit, `bash .ci/run` passed in 2,990 s with `JOBS=5` on eight CPUs that it
+shared for its first half with a full-size synthesis and a layout (load
+average about 14 at its start): make test 2,209 s with 305 passing runs and 6
+known runs (floor_park and floor_note_park), make mutants 779 s (33 killed,
+1 proved, 2 waived), and make lint 68 s, make elab 67 s and make formal 64 s
+beside make test. The table below comes from
 older commits with fewer tests and the machine to itself, and the conditions
 of each run are given in `doc/results.rst`. The two-CPU time was not
 measured again.
@@ -244,36 +242,37 @@ of four instances two hops deep (root, two children, one grandchild).
 
 ### Coverage
 
-Measured by `make coverage` in `bash .ci/run` on commit de353ed, over 178 runs (the unit
+Measured by `make coverage` in `bash .ci/run` on commit b373246, over 187 runs (the unit
 testbenches, every `dv/tree` run and a `dv/tb` subset, merged). The figures by unit are in
 `doc/verification.rst`, which also shows why the four missed branch points cannot be reached.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Line coverage of `rtl/` | at least 90% | 100.0% (1,315 of 1,315) |
-| Branch coverage of `rtl/` | at least 90% | 99.5% (816 of 820) |
+| Line coverage of `rtl/` | at least 90% | 100.0% (1,330 of 1,330) |
+| Branch coverage of `rtl/` | at least 90% | 99.5% (822 of 826) |
 | Cover properties and test plan cover points | every one hit | every one hit |
 
 ### Synthesis
 
 Measured by `make synth` at full size, 2.6 ns and the slow corner, before
-placement, printed by `scripts/synth_report`, on commit 341c991, whose RTL
-is that of this README's commit (105 minutes on three CPUs shared with
-layouts and a CI run). The figures by unit are in `doc/results.rst`.
+placement, printed by `scripts/synth_report`, on commit 9005e16, whose RTL
+is that of this README's commit (56 minutes on two CPUs shared with layouts,
+make gate and testbench runs). The figures by unit are in `doc/results.rst`.
 
 | Figure | Measured |
 |---|---|
-| Cells of dkt_top, macros included | 1,754,326 |
-| Area of dkt_top, macros included | 241,719.4 um2 |
+| Cells of dkt_top, macros included | 1,771,521 |
+| Area of dkt_top, macros included | 243,592.0 um2 |
 | RAM macros (fakeram7_128x64) | 72 (64 in the L2 banks, 8 in the G-TLB) |
-| Worst setup slack | +371.7 ps (no failing endpoint), a port-to-port path from `strap_i` to `core_req_ready_o` |
-| Worst setup slack at a flop | +458.6 ps, in dkt_l1 |
+| Worst setup slack | +354.5 ps (no failing endpoint), at a miss slot register of dkt_l1 |
+| Worst setup slack of a port path | +371.7 ps, from `strap_i` to `core_req_ready_o` |
 
 ### Fence models
 
 Measured by `make model` on commit 341c991, whose models are those of this
 README's commit, in 451 s on eight CPUs shared with a layout and testbench
-runs.
+runs. It passed again on commit 7e48fd2, whose models are also those of this
+commit, and the figures of that run were not recorded.
 
 | Figure | Measured |
 |---|---|
@@ -283,18 +282,18 @@ runs.
 
 ### Gate-level check
 
-Measured by `make gate` at the reduced sizes, run whole on commit 341c991,
-whose RTL and flow files are those of the release (see Release). The
-top-level testbench has gained tests and checks since. The time and memory of each step are given in
+Measured by `make gate` at the reduced sizes, run whole on commit 5b2f1ee,
+whose RTL and flow files are those of the release (see Release), in 20
+minutes with `JOBS=2`. The time and memory of each step are given in
 `doc/results.rst`. The netlist smoke leaves out the checks that read signals
 inside the block (`doc/verification.rst`).
 
 | Figure | Measured |
 |---|---|
-| Cells of the reduced dkt_top, macros included | 318,998 |
-| Area of the reduced dkt_top, macros included | 53,911.3 um2 |
+| Cells of the reduced dkt_top, macros included | 320,164 |
+| Area of the reduced dkt_top, macros included | 54,060.8 um2 |
 | RAM macros (fakeram7_128x64) | 40 (32 in the L2 banks, 8 in the G-TLB) |
-| Flops of the netlist | 24,535 DFFHQx4 and 11,848 DFFASRHQNx1, each with a model in `dv/gate/seq_cells.sv` |
+| Flops of the netlist | 24,578 DFFHQx4 and 11,969 DFFASRHQNx1, each with a model in `dv/gate/seq_cells.sv` |
 | Flop models against the PDK's models (Icarus) | 9 models, 100,000 cycles each, no difference |
 | `dv/tb` smoke on the RTL at the reduced sizes | passes (12 responses, 1,001 cycles, 98 memory reads) |
 | `dv/tb` smoke on the synthesized netlist | passes (12 responses, 1,001 cycles, 98 memory reads) |
@@ -308,31 +307,34 @@ extracted parasitics. Every unit listed has every net routed and no router
 DRC violation. Cells are standard cells without the physical-only cells. The
 hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk` for the run.
 
-Every unit was laid out on commit 341c991, whose RTL and flow files are those
-of the release: dkt_ctx alone on eight CPUs (4,929 s), then the other
-thirteen two at a time on three CPUs each, beside a full-size synthesis,
-make gate, CI runs and testbench sweeps. The longest took 6,129 s
-(dkt_sdn). Each gave the same figures as its earlier run on the same RTL of
-that unit. The first run of dkt_gtlb was killed by the kernel's
-out-of-memory killer in detailed routing, and its second run passed.
-`doc/results.rst` gives the method and the history of each run.
+The four units whose RTL changed in this release were laid out again:
+dkt_walk and dkt_vswc on commit d83db02 (7,510 s and 2,339 s, three CPUs
+each), dkt_wsched on commit cf290b0 (979 s, two CPUs) and dkt_l1_slice on
+commit 0b1baca (2,761 s, three CPUs), beside a full-size synthesis, make gate
+and testbench runs. The other ten were laid out on commit 341c991 (the
+longest took 6,129 s, dkt_sdn). An elaboration of every unit with Yosys on
+the commit of its layout and on commit 9005e16, whose RTL is that of the
+release, gives the same netlist, so every layout below is of the release
+RTL (`doc/results.rst` gives the method, which is not a make target, and the
+history of each run). dkt_l1_slice and dkt_wsched missed hold at the fast
+corner by 0.8 ps and 0.4 ps with 2 ps, and pass with 10 ps.
 
 | Unit | Run on | Cells | Setup WC, BC | Hold WC, BC | Hold margin | Result |
 |---|---|---|---|---|---|---|
 | dkt_sdn_relookup | 341c991 | 360 | +877.5, +935.8 ps | +16.6, +1.5 ps | 2 ps | pass |
 | dkt_scrub | 341c991 | 412 | +1,362.4, +1,578.3 ps | +22.4, +3.1 ps | 2 ps | pass |
-| dkt_wsched | 341c991 | 3,839 | +365.5, +685.7 ps | +9.7, +0.9 ps | 2 ps | pass |
 | dkt_l2_probe | 341c991 | 4,611 | +1,075.3, +1,433.6 ps | +8.7, +1.6 ps | 2 ps | pass |
-| dkt_vswc | 341c991 | 7,075 | +544.5, +1,132.0 ps | +13.2, +1.6 ps | 2 ps | pass |
+| dkt_wsched | cf290b0 | 4,710 | +352.5, +682.6 ps | +7.9, +8.9 ps | 10 ps | pass |
+| dkt_vswc | d83db02 | 7,215 | +478.4, +1,133.4 ps | +10.5, +1.7 ps | 2 ps | pass |
 | dkt_l2_front | 341c991 | 7,881 | +235.4, +591.6 ps | +21.1, +9.2 ps | 10 ps | pass |
 | dkt_l2_huge | 341c991 | 8,226 | +918.5, +1,375.5 ps | +19.2, +1.2 ps | 2 ps | pass |
 | dkt_ctx | 341c991 | 64,503 | +40.7, +448.7 ps | +66.5, +5.7 ps | 10 ps | pass |
 | dkt_sdn | 341c991 | 37,317 | +195.0, +590.4 ps | +70.6, +7.0 ps | 10 ps | pass |
 | dkt_l2_collect | 341c991 | 13,639 | +155.9, +551.0 ps | +21.1, +10.3 ps | 10 ps | pass |
-| dkt_l1_slice | 341c991 | 20,957 | +372.7, +780.7 ps | +30.9, +0.2 ps | 2 ps | pass |
+| dkt_l1_slice | 0b1baca | 22,526 | +374.1, +757.5 ps | +34.8, +6.6 ps | 10 ps | pass |
 | dkt_l2_bank (8 macros) | 341c991 | 25,521 | +244.9, +674.9 ps | +55.7, +1.7 ps | 2 ps | pass |
 | dkt_gtlb (8 macros) | 341c991 | 26,192 | +95.3, +572.0 ps | +51.7, +1.4 ps | 2 ps | pass |
-| dkt_walk | 341c991 | 29,227 | +847.3, +924.0 ps | +50.7, +7.8 ps | 10 ps | pass |
+| dkt_walk | d83db02 | 29,865 | +813.4, +908.4 ps | +61.4, +3.8 ps | 10 ps | pass |
 
 dkt_ctx missed hold at the fast corner by 3.3 ps on two endpoints with a
 margin of 2 ps, and passes with 10 ps. dkt_sdn missed by 1.4 ps on one
@@ -355,7 +357,7 @@ fails on any error that its pattern does not match.
 | Layout of the whole block | The reduced block is laid out unit by unit, so the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. |
 | Flop models of the netlist smoke | Verilator 5.052 turns the sequential UDP tables of the PDK's flop models into blocking assignments, so a flop can take the value that its driving flop takes on the same edge. The Verilator build of the netlist therefore takes its flops from `dv/gate/seq_cells.sv`, which update with nonblocking assignments. Every `make gate` first compares these models with the PDK's in Icarus and fails on a flop of the netlist that has no model. The PDK's flop models run only in the Icarus reset check. A routed netlist has not been simulated. |
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound that the testbench checks, with two walkers in place of 16. All three pass at full size. |
-| Mutants | Every one of the 36 rows is enabled. Each row is a deliberate one-line fault, applied to a copy of the repository. Thirty rows were drawn at random. M32 to M37 were placed by hand on lines that changed after the draw (the eviction withhold in dkt_ctx_resolve and dkt_sdn, the alive flop of dkt_ctx_resolve, the relookup hold, the free-entry count of the walk scheduler and the PTE valid of the walker step), and each is killed by a unit test (`doc/verification.rst`). In the `bash .ci/run` of commit cab3b43, `make mutants` killed 33 rows, proved M16 equivalent and waived two. Two rows are waived as equivalent, each proved by eqy at reduced sizes (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
+| Mutants | Every one of the 36 rows is enabled. Each row is a deliberate one-line fault, applied to a copy of the repository. Thirty rows were drawn at random. M32 to M37 were placed by hand on lines that changed after the draw (the eviction withhold in dkt_ctx_resolve and dkt_sdn, the alive flop of dkt_ctx_resolve, the relookup hold, the free-entry count of the walk scheduler and the PTE valid of the walker step), and each is killed by a unit test (`doc/verification.rst`). In the `bash .ci/run` of commit b373246, `make mutants` killed 33 rows, proved M16 equivalent and waived two. Two rows are waived as equivalent, each proved by eqy at reduced sizes on the RTL of this commit (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. A core that holds back the response of such a translation keeps the hold raised until it accepts it. In `bcast_stall` on commit bdf2cc1, a leaf whose cores held their responses for 11,240 cycles while broadcasting raised the hold 1,675 and 1,822 cycles into the stall (seeds 1 and 2), and the local fences of the other three instances waited at their ports until the stall ended, up to 9,560 and 9,422 cycles. |
 | Fence parked on an epoch floor at the top level | `floor_park` (seeds 1 to 3) steps one context's epoch about 3,930 times in 4,000 fences, one step every 28 cycles with walks that read no memory, while address fences keep one L2 bank probing in 92% of cycles. It fails because no fence is parked. Each step needs a fill from a walk that starts after the fence, and the urgent scrubber moves the floor within 1,541 cycles, so a park needs a step every 12 cycles or less (24 after an idle sweep). `floor_note_park` (seeds 1 to 3) fences on each fill note of the current epoch instead, steps once in about 28 cycles (26 without its checks of the skipped advance) and fails the same way, because two urgent sweeps of 936 to 1,476 cycles each leave too little time for the last 127 steps. A park is shown only by the dkt_ctx unit test `floor_block`. The model binds a parked fence from its retry where the retry can be told apart, otherwise from its answer, and no top-level test changes a table under a parked fence. |
@@ -371,21 +373,21 @@ fails on any error that its pattern does not match.
 
 ## Release
 
-Release 1.0 is the commit that adds this section, of 23 December 2026. Its
-RTL, fence models and flow files are those of commit 341c991, on which
-`make model`, `make synth`, `make pnr` (every unit) and `make gate` passed.
-`bash .ci/run` passes on every landing, this commit included, and the
-known issues above hold no data corruption and no hang. The tests, checks
-and documents have grown since 341c991. After it, only the CI entry, the
-test scripts, the testbenches, the model and the documents changed.
+Release 1.1 is the commit that adds this section, of 24 December 2026. It
+ends a walk at a VS leaf that fails the VS permission check of every request
+it serves, and keeps the G bits of the VS pointers above each table in the VS
+walk cache. Its RTL is that of commit 9005e16, and its flow files are those
+of commit cf290b0. After cf290b0 only the testbenches, the coverage list and
+the documents changed. `bash .ci/run` passes on every landing, and the known
+issues above hold no data corruption and no hang.
 
 | Check | Passes when | Last result |
 |---|---|---|
-| `bash .ci/run` | every target passes on a clean clone with an empty HOME | passes at every landing, this commit's included (see Times for the run on de353ed) |
-| `make model` | every model finishes without error within five minutes | no error on commit 341c991 |
-| `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 341c991 |
-| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | all 14 units pass on commit 341c991, run unit by unit (see Layout) |
-| `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 341c991. The netlist smoke runs without the fence admission and restart hold checks and the monitors bound into units, which need signals inside the block. |
+| `bash .ci/run` | every target passes on a clean clone with an empty HOME | passes at every landing (see Times for the run on b373246) |
+| `make model` | every model finishes without error within five minutes | no error on commits 341c991 and 7e48fd2, whose models are those of this release |
+| `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 9005e16 |
+| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | all 14 units pass, four of them laid out again for this release and ten on commit 341c991, each with the netlist of the release RTL (see Layout) |
+| `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 5b2f1ee. The netlist smoke runs without the fence admission and restart hold checks and the monitors bound into units, which need signals inside the block. |
 | Known issues | each is fixed, or is neither a data corruption nor a hang | none of the issues listed is a data corruption or a hang (see Known issues) |
 
 `make synth` fails on negative setup slack, as `make pnr` does, and on a
