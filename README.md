@@ -361,10 +361,10 @@ fails on any error that its pattern does not match.
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. A core that holds back the response of such a translation keeps the hold raised until it accepts it. In `bcast_stall` on commit bdf2cc1, a leaf whose cores held their responses for 11,240 cycles while broadcasting raised the hold 1,675 and 1,822 cycles into the stall (seeds 1 and 2), and the local fences of the other three instances waited at their ports until the stall ended, up to 9,560 and 9,422 cycles. |
 | Fence parked on an epoch floor at the top level | `floor_park` (seeds 1 to 3) steps one context's epoch about 3,930 times in 4,000 fences, one step every 28 cycles with walks that read no memory, while address fences keep one L2 bank probing in 92% of cycles. It fails because no fence is parked. Each step needs a fill from a walk that starts after the fence, and the urgent scrubber moves the floor within 1,541 cycles, so a park needs a step every 12 cycles or less (24 after an idle sweep). `floor_note_park` (seeds 1 to 3) fences on each fill note of the current epoch instead, steps once in about 28 cycles (26 without its checks of the skipped advance) and fails the same way, because two urgent sweeps of 936 to 1,476 cycles each leave too little time for the last 127 steps. A park is shown only by the dkt_ctx unit test `floor_block`. The model binds a parked fence from its retry where the retry can be told apart, otherwise from its answer, and no top-level test changes a table under a parked fence. |
-| Address fence with an ASID in the L2 | An sfence.vma or hfence.vvma with an address and an ASID removes its page from the L2 banks, the 1G array and the VS walk cache for every ASID of its VMID, not only the one that it names, and an sfence.vma with V clear removes it for every host ASID. Global entries and other VMIDs are kept. The L2 probe matches an entry on the fence's VMID mask or its context mask (`probe_clears` in `rtl/l2/dkt_l2_pkg.sv`, line 266), and the fence unit fills the VMID mask for both rs2 forms (`rtl/ctx/dkt_ctx_kill.sv`, line 32). The L1 slices read the VMID mask only for rs2 x0. The VS walk cache matches in the same way (`rtl/wc/dkt_vswc.sv`, lines 88, 137 and 179). No translation is wrong. In `asid_fence_scope` (seed 1, `make test UNIT=dv/tb`) a 4K page mapped under four ASIDs of one VMID (Sv48 over Sv48x4) and under four host ASIDs (Sv48) was fenced with one ASID and then looked up from each ASID through an L1 that held none of it. Every other ASID walked again, in 9 of 9 lookups over the three forms, with 4 reads each because the VS walk cache had lost the page's table path too, taking 84 cycles in the guest and 49 on the host against 7 for an L2 hit. The global page (0 of 12 lookups) and the same page in a second VMID (0 of 2) hit in the L2. In a copy of the RTL whose L2, 1G array and VS walk cache match only the named context for rs2 other than x0, as the L1 does, every other ASID hit in the L2 in 7 cycles. It was not made because the RTL is held for the release checks. |
+| Address fence with an ASID in the L2 | An sfence.vma or hfence.vvma with an address and an ASID removes its page from the L2 banks, the 1G array and the VS walk cache for every ASID of its VMID, not only the one that it names, and an sfence.vma with V clear removes it for every host ASID. Global entries and other VMIDs are kept. The L2 probe matches an entry on the fence's VMID mask or its context mask (`probe_clears` in `rtl/l2/dkt_l2_pkg.sv`, line 266), and the fence unit fills the VMID mask for both rs2 forms (`rtl/ctx/dkt_ctx_kill.sv`, line 32). The L1 slices read the VMID mask only for rs2 x0. The VS walk cache matches in the same way (`rtl/wc/dkt_vswc.sv`, lines 88, 137 and 179). No translation is wrong. In `asid_fence_scope` (seed 1, `make test UNIT=dv/tb`) a 4K page mapped under four ASIDs of one VMID (Sv48 over Sv48x4) and under four host ASIDs (Sv48) was fenced with one ASID and then looked up from each ASID through an L1 that held none of it. Every other ASID walked again, in 9 of 9 lookups over the three forms, with 4 reads each because the VS walk cache had lost the page's table path too, taking 84 cycles in the guest and 49 on the host against 7 for an L2 hit. The global page (0 of 12 lookups) and the same page in a second VMID (0 of 2) hit in the L2. In a copy of the RTL whose L2, 1G array and VS walk cache match only the named context for rs2 other than x0, as the L1 does, every other ASID hit in the L2 in 7 cycles. The RTL was not changed. |
 | Scrubber never idles | dkt_scrub starts a sweep in the cycle after the last one ends (`rtl/scrub/dkt_scrub.sv`, lines 92 and 102), also when no epoch has moved since its snapshot, because it has no input that shows an advance. A sweep that is not urgent takes only RAM cycles that no lookup, fill or probe wants, so it adds no latency, but each set read reads every macro of its L2 bank (16) or of the G-TLB (8). With the block idle the scrubber reads a set in 128 of every 133 cycles of each array, and it took 90.9% of the L2 bank and G-TLB cycles in `smoke`, 89.1% in `l2_hit_latency` (whose hits still took 7 cycles), 95.0% in `fence_stall` (seed 1, mostly idle) and 25.7% in `random` (seed 1, 184,320 L2 and 46,080 G-TLB set reads in 179,584 cycles), with no urgent cycle in any of them (MEASURE lines of `make test UNIT=dv/tb`). With the block idle this is about 69 macro reads per cycle. Idling needs a signal from dkt_ctx that an epoch has advanced since the snapshot. |
 | Walk commit serves one walker at a time | dkt_walk_commit writes the fill log of one walker at a time (`rtl/walk/dkt_walk_commit.sv`, line 102). A walk of n log records (at most 5) commits in 3 + 2n cycles, so the commit takes at most one L2 fill every three cycles and, while it writes records, up to three walk-cache fills every two cycles. A walker stays busy until its commit ends, but its response does not wait for the commit. In `random` (seed 1) the commit was busy in 6.9% of cycles (2,098 commits, MEASURE lines of `make test UNIT=dv/tb`), a walker waited for it in 0.6% of cycles, 0.69 cycles on average and 55 at most. In `bank_storm` (seed 1), which has no figure above, it was busy in 19.1% of cycles (20,665 commits) and a walker waited 1.98 cycles on average and 107 at most. No measured figure above is limited by it. In `l2_hit_latency` and `walk_reads` (seed 1) no walker waited for it. |
-| Walk result not yet in the L2 after its response | A walk answers its requests before its fills are written. The walk commit offers a walk's L2 fill only after the walk-cache records of its fill log (`rtl/walk/dkt_walk_commit.sv`, line 158) and serves one walker at a time (line 102). A miss of the page before the fill is written finds no L2 entry, and because the walk scheduler attaches no miss to a walker whose result has been taken (`rtl/wsched/dkt_wsched.sv`, line 136), it starts a new walk, which reads only the leaf when earlier commits have warmed the walk caches. No fill is lost and no answer is wrong. In `walk_fill_kept` (seed 1, `make test UNIT=dv/tb`), a lookup from another core 0 or 2 cycles after the response of a lone walk walked again in 8 of 8 cases and none did from 4 cycles on. After a walk beside two merged walks of a neighbouring page it walked again in 16 of 20 cases at 0 to 16 cycles, in 5 of 12 at 20 to 28 cycles and in none from 32 cycles on. Most of these walks made one read and answered in 35 or 36 cycles, the slowest made two reads and took 43 cycles, and every lookup 200 cycles after the response hit in 7 cycles. Offering the L2 fill before the records, with the commit still taking 3 + 2n cycles, removed the lone-walk case and every repeated walk from 20 cycles on in a copy of the RTL. It was not made because the RTL is held for the release checks. |
+| Walk result not yet in the L2 after its response | A walk answers its requests before its fills are written. The walk commit offers a walk's L2 fill only after the walk-cache records of its fill log (`rtl/walk/dkt_walk_commit.sv`, line 158) and serves one walker at a time (line 102). A miss of the page before the fill is written finds no L2 entry, and because the walk scheduler attaches no miss to a walker whose result has been taken (`rtl/wsched/dkt_wsched.sv`, line 136), it starts a new walk, which reads only the leaf when earlier commits have warmed the walk caches. No fill is lost and no answer is wrong. In `walk_fill_kept` (seed 1, `make test UNIT=dv/tb`), a lookup from another core 0 or 2 cycles after the response of a lone walk walked again in 8 of 8 cases and none did from 4 cycles on. After a walk beside two merged walks of a neighbouring page it walked again in 16 of 20 cases at 0 to 16 cycles, in 5 of 12 at 20 to 28 cycles and in none from 32 cycles on. Most of these walks made one read and answered in 35 or 36 cycles, the slowest made two reads and took 43 cycles, and every lookup 200 cycles after the response hit in 7 cycles. Offering the L2 fill before the records, with the commit still taking 3 + 2n cycles, removed the lone-walk case and every repeated walk from 20 cycles on in a copy of the RTL. The RTL was not changed. |
 | Seed sweeps of the fence tests | After the fix of the held-response watch, `fence_stall_random` and `bcast_stall` were to run on 1,000 new seeds each and `fence_random` and `bcast_random` on 200 each, outside `make test`. Three sweeps reached 357, 476 (and 24 run by hand), 133 and 152 seeds, and every seed passed or is in the test list and passes (`doc/verification.rst`, Seed sweeps of the held-response tests). A seed takes about 50 s of an idle CPU at the full sizes, so the remaining 1,258 seeds need about 21 CPU hours. |
 | Review findings not applied | These findings of a reading of every line of `rtl/` were not applied: the L1 refill check against address probes (`rtl/l1/dkt_l1_slots.sv`, line 379) ignores whether the fill is global and drops more refills than it needs to, never fewer; dkt_scrub registers its urgency input once more after dkt_ctx, one cycle of delay; dkt_walk_commit reads one row past its fill log on a walk of five records, whose value is never used but is unknown in simulation; and names, widths, comments and assertion-only logic in several units. |
 | Walk ended by the VS permission check fills nothing | A two-stage walk whose VS leaf fails the VS check of every request it serves ends at the leaf and commits nothing, walk caches included, where before it translated the final guest-physical address and filled the L2. A later request of another access type to that page therefore walks again from the root. With a store to a page whose VS leaf lacks W answered by a page fault, a load of the page from another core 17 or more cycles later made a full walk (20 reads under Sv48 over Sv48x4, about 150 cycles) instead of an L2 hit of 7 cycles (a directed run outside `make test`, on commit d83db02, whose walker and walk commit are those of this commit). Committing the walk-cache records of such a walk without its L2 fill would remove most of these reads. |
