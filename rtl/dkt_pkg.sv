@@ -271,6 +271,8 @@ package dkt_pkg;
     logic [CTX_IDX_W-1:0] ctx_idx;
     l2_sizes_t sizes;
     logic force_walk;
+    // set when a fence made the slot's last result stale, read by the restart hold only
+    logic relookup;
   } l2_req_t;
 
   typedef struct packed {

@@ -58,6 +58,7 @@ module dkt_l1_slots
     logic [VPN_W-1:0] vpn;
     ctx_bind_t binding;
     logic force_walk;
+    logic relookup;
   } send_view_t;
 
   typedef struct packed {
@@ -81,6 +82,7 @@ module dkt_l1_slots
   req_attr_t [L1_SLOTS-1:0] attr_q;
   vs_need_t [L1_SLOTS-1:0] need_q;
   slot_vec_t force_q;
+  slot_vec_t relookup_q;
   slot_vec_t no_fill_q;
   slot_vec_t redo_q;
   slot_vec_t from_walk_q;
@@ -205,6 +207,7 @@ module dkt_l1_slots
     assign send_views[slot].vpn = attr_q[slot].vpn;
     assign send_views[slot].binding = attr_q[slot].binding;
     assign send_views[slot].force_walk = force_q[slot];
+    assign send_views[slot].relookup = relookup_q[slot];
 
     assign fill_views[slot].vpn = attr_q[slot].vpn;
     assign fill_views[slot].binding = attr_q[slot].binding;
@@ -314,6 +317,7 @@ module dkt_l1_slots
       load_view.vpn = alloc_i.attr.vpn;
       load_view.binding = alloc_i.attr.binding;
       load_view.force_walk = alloc_i.force_walk;
+      load_view.relookup = 1'b0;
     end
 
     l2_req_d.slot = load_slot ? send_index : alloc_index;
@@ -323,6 +327,7 @@ module dkt_l1_slots
     l2_req_d.sizes = ctx_state_i.ctx_sizes[load_view.binding.ctx_idx]
                    | ctx_state_i.vmid_sizes[load_view.binding.vmid_idx];
     l2_req_d.force_walk = load_view.force_walk;
+    l2_req_d.relookup = load_view.relookup;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -483,6 +488,7 @@ module dkt_l1_slots
       if (!rst_ni) begin
         state_q[slot]        <= SLOT_FREE;
         force_q[slot]        <= 1'b0;
+        relookup_q[slot]     <= 1'b0;
         no_fill_q[slot]      <= 1'b0;
         redo_q[slot]         <= 1'b0;
         from_walk_q[slot]    <= 1'b0;
@@ -519,6 +525,12 @@ module dkt_l1_slots
 
         if (result_write[slot]) begin
           from_walk_q[slot] <= result_from_walk[slot];
+        end
+
+        // A slot sent back by a fence looks up again as a relookup. A forced walk alone, for a
+        // g-stage replay or a walk again, is not one.
+        if (state_d[slot] == SLOT_SEND && state_q[slot] != SLOT_SEND) begin
+          relookup_q[slot] <= discard[slot];
         end
       end
     end
@@ -590,6 +602,7 @@ module dkt_l1_slots
     end
 
     `DKT_ASSERT(StaleNeverPresented, resp_grant_i[slot] |-> !fenced_q[slot])
+    `DKT_ASSERT(RelookupWhenFenced, reissue[slot] |-> relookup_q[slot] == fenced_q[slot])
     `DKT_ASSERT(StaleLookupDropped,
                 state_q[slot] == SLOT_WAIT && result_write[slot] |-> !fenced_q[slot] && !mark[slot])
     `DKT_ASSERT(FollowerSkipsStale, follow_gets[slot] |-> !fenced_q[link_q[slot]])

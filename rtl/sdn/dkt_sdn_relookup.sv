@@ -9,7 +9,10 @@ module dkt_sdn_relookup
   // l2 lookups of the slices, observed at their handshake
   input logic    [NUM_CORES-1:0] l2_req_valid_i,
   input logic    [NUM_CORES-1:0] l2_req_ready_i,
+  // the slot and relookup bit only
+  /* verilator lint_off UNUSEDSIGNAL */
   input l2_req_t [NUM_CORES-1:0] l2_req_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // miss slots that are not free
   /* verilator lint_off UNUSEDSIGNAL */
@@ -28,9 +31,7 @@ module dkt_sdn_relookup
 
   logic [NUM_SLOTS-1:0] slot_busy;
   logic [NUM_SLOTS-1:0] sent;
-  logic [NUM_SLOTS-1:0] forced;
-  logic [NUM_SLOTS-1:0] looked_q;
-  logic [NUM_SLOTS-1:0] forced_q;
+  logic [NUM_SLOTS-1:0] relooked;
   logic [NUM_SLOTS-1:0] counted;
   logic [NUM_SLOTS-1:0][COUNT_W-1:0] relookups_d;
   logic [NUM_SLOTS-1:0][COUNT_W-1:0] relookups_q;
@@ -46,21 +47,20 @@ module dkt_sdn_relookup
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       slot_busy[slot] = slot_ref_i[slot].valid;
     end
-    sent   = '0;
-    forced = '0;
+    sent     = '0;
+    relooked = '0;
     for (int core = 0; core < NUM_CORES; core++) begin
       if (l2_req_valid_i[core] && l2_req_ready_i[core]) begin
-        sent[core*L1_SLOTS+int'(l2_req_i[core].slot)]   = 1'b1;
-        forced[core*L1_SLOTS+int'(l2_req_i[core].slot)] = l2_req_i[core].force_walk;
+        sent[core*L1_SLOTS+int'(l2_req_i[core].slot)]     = 1'b1;
+        relooked[core*L1_SLOTS+int'(l2_req_i[core].slot)] = l2_req_i[core].relookup;
       end
     end
   end
 
-  // The first lookup of a slot and its first forced walk are not fence relookups. Every later
-  // handshake of the slot is one, whatever its kind, because a forced slot stays forced.
+  // Only a lookup that a fence made necessary counts: the slot marks it as a relookup. Its first
+  // lookup and its forced walks are not relookups.
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
-    assign counted[slot] = sent[slot] && looked_q[slot] && (forced_q[slot] || !forced[slot])
-                        && relookups_q[slot] != COUNT_W'(RESTART_LIMIT);
+    assign counted[slot] = relooked[slot] && relookups_q[slot] != COUNT_W'(RESTART_LIMIT);
 
     always_comb begin
       if (!slot_busy[slot]) begin
@@ -77,20 +77,9 @@ module dkt_sdn_relookup
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        looked_q[slot]    <= 1'b0;
-        forced_q[slot]    <= 1'b0;
         relookups_q[slot] <= '0;
       end else begin
         relookups_q[slot] <= relookups_d[slot];
-        if (!slot_busy[slot]) begin
-          looked_q[slot] <= 1'b0;
-          forced_q[slot] <= 1'b0;
-        end else if (sent[slot]) begin
-          looked_q[slot] <= 1'b1;
-          if (forced[slot]) begin
-            forced_q[slot] <= 1'b1;
-          end
-        end
       end
     end
   end
