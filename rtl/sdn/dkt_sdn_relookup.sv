@@ -57,8 +57,8 @@ module dkt_sdn_relookup
     end
   end
 
-  // Only a lookup that a fence made necessary counts: the slot marks it as a relookup. Its first
-  // lookup and its forced walks are not relookups.
+  // The slot marks the lookup that follows a discard, the only kind a fence makes necessary. A
+  // first lookup, or a forced walk that no discard preceded, is not counted.
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
     assign counted[slot] = relooked[slot] && relookups_q[slot] != COUNT_W'(RESTART_LIMIT);
 

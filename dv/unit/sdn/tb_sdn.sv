@@ -1001,26 +1001,42 @@ module tb_sdn;
   endtask
 
 
-  // Slot 0 of core 0 looks up every other cycle. The lookup that brings its relookups to
-  // RESTART_LIMIT must raise the hold in the next cycle, and freeing the slot must drop it in
-  // the cycle after.
+  // Slot 0 of core 0 looks up every other cycle: a first lookup, then for each relookup two
+  // forced walks and the relookup, which alternates between a forced walk and a plain lookup.
+  // The hold must stay low until the relookup that brings the count to RESTART_LIMIT, rise in
+  // the next cycle, and fall in the cycle after the slot is freed.
   task automatic relookup_first_rise();
-    int handshakes;
+    l2_req_t lookups[$];
+    l2_req_t lookup;
+    int steps;
+    int relookups;
     bit freed;
     bit expected;
 
-    handshakes = 0;
+    lookups.push_back('0);
+    for (int count = 0; count < RESTART_LIMIT; count++) begin
+      lookup = '0;
+      lookup.force_walk = 1'b1;
+      lookups.push_back(lookup);
+      lookups.push_back(lookup);
+      lookup.relookup   = 1'b1;
+      lookup.force_walk = count % 2 == 0;
+      lookups.push_back(lookup);
+    end
+
+    steps = 2 * lookups.size() + 6;
+    relookups = 0;
     freed = 1'b0;
     rl_slot_ref[0].valid = 1'b1;
-    for (int step = 0; step < 2 * RESTART_LIMIT + 6; step++) begin
+    for (int step = 0; step < steps; step++) begin
       @(negedge clk);
       cycle++;
-      expected = handshakes > RESTART_LIMIT && !freed;
+      expected = relookups >= RESTART_LIMIT && !freed;
       if (rl_hold !== expected) begin
         fail($sformatf(
-             "relookup hold %0b after %0d lookups of one slot (freed %0b), expected %0b",
+             "relookup hold %0b after %0d relookups of one slot (freed %0b), expected %0b",
              rl_hold,
-             handshakes,
+             relookups,
              freed,
              expected
              ));
@@ -1029,36 +1045,42 @@ module tb_sdn;
       rl_valid = '0;
       rl_ready = '1;
       rl_req   = '0;
-      if (handshakes > RESTART_LIMIT && rl_hold === 1'b1) begin
+      if (relookups >= RESTART_LIMIT && rl_hold === 1'b1) begin
         rl_slot_ref[0].valid = 1'b0;
         freed = 1'b1;
-      end else if (step % 2 == 1 && handshakes <= RESTART_LIMIT) begin
+      end else if (step % 2 == 1 && lookups.size() != 0) begin
         rl_valid[0] = 1'b1;
-        handshakes++;
+        rl_req[0]   = lookups.pop_front();
+        if (rl_req[0].relookup) relookups++;
       end
     end
     if (!freed) fail("relookup hold never raised by one slot");
     rl_valid = '0;
     rl_ready = '0;
+    rl_req = '0;
     rl_slot_ref = '0;
   endtask
 
-  // Each miss slot is allocated and freed at random and sends lookups, some of them forced
-  // walks, and walk results reach random slots. Its fence relookups are its lookups after the
-  // first, less its first forced walk when that was not its first lookup. The hold must follow
-  // the walkers' hold and, from the cycle after, every slot that is still busy with
-  // RESTART_LIMIT relookups or more, or that a walk result reached while the walkers' hold was
-  // high.
+  // Each miss slot is allocated and freed at random and sends lookups with force_walk and
+  // relookup set at random, and walk results reach random slots. A slot is allocated either as
+  // one that mostly forces walks or as one that mostly looks up again. Only its lookups with
+  // relookup set count. The hold must follow the walkers' hold and, from the cycle after, every
+  // slot that is still busy with RESTART_LIMIT relookups or more, or that a walk result reached
+  // while the walkers' hold was high.
   task automatic test_relookup();
-    int total[NUM_SLOTS];
-    int forces[NUM_SLOTS];
-    bit first_forced[NUM_SLOTS];
+    int relooks[NUM_SLOTS];
+    int plain_forces[NUM_SLOTS];
+    bit forced[NUM_SLOTS];
+    bit forcing[NUM_SLOTS];
+    bit quiet[NUM_SLOTS];
     bit held[NUM_SLOTS];
+    int kinds[4];
     bit expected;
     bit by_results;
     int result_holds;
     int relookup_holds;
     int forced_holds;
+    int quiet_slots;
     int rises;
     int resets;
 
@@ -1066,9 +1088,19 @@ module tb_sdn;
     result_holds = 0;
     by_results = 1'b0;
     forced_holds = 0;
+    quiet_slots = 0;
     rises = 0;
     resets = 0;
     expected = 1'b0;
+    foreach (kinds[kind]) kinds[kind] = 0;
+    foreach (relooks[slot]) begin
+      relooks[slot] = 0;
+      plain_forces[slot] = 0;
+      forced[slot] = 1'b0;
+      forcing[slot] = 1'b0;
+      quiet[slot] = 1'b0;
+      held[slot] = 1'b0;
+    end
     rl_valid = '0;
     rl_ready = '0;
     rl_req = '0;
@@ -1096,6 +1128,23 @@ module tb_sdn;
       if (expected && !rl_walk_hold) relookup_holds++;
       if (by_results && !rl_walk_hold) result_holds++;
 
+      // forced walks without relookup past the limit
+      foreach (plain_forces[slot]) begin
+        if (rl_slot_ref[slot].valid && plain_forces[slot] > RESTART_LIMIT
+            && relooks[slot] < RESTART_LIMIT) begin
+          if (rl_hold === 1'b1 && !expected && !rl_walk_hold) begin
+            fail($sformatf(
+                 "relookup hold raised by slot %0d after %0d forced walks without relookup",
+                 slot,
+                 plain_forces[slot]
+                 ));
+          end else if (rl_hold === 1'b0 && !quiet[slot]) begin
+            quiet[slot] = 1'b1;
+            quiet_slots++;
+          end
+        end
+      end
+
       // reset now and then, which clears every count
       if (step % 9000 == 8999) begin
         rst_n = 1'b0;
@@ -1106,10 +1155,11 @@ module tb_sdn;
         rst_n = 1'b1;
         resets++;
         expected = 1'b0;
-        foreach (total[slot]) begin
-          total[slot] = 0;
-          forces[slot] = 0;
-          first_forced[slot] = 1'b0;
+        foreach (relooks[slot]) begin
+          relooks[slot] = 0;
+          plain_forces[slot] = 0;
+          forced[slot] = 1'b0;
+          quiet[slot] = 1'b0;
           held[slot] = 1'b0;
           rl_slot_ref[slot] = '0;
         end
@@ -1125,9 +1175,11 @@ module tb_sdn;
       foreach (rl_slot_ref[slot]) begin
         if (rl_slot_ref[slot].valid ? chance(30) : chance(40)) begin
           rl_slot_ref[slot].valid = !rl_slot_ref[slot].valid;
-          total[slot] = 0;
-          forces[slot] = 0;
-          first_forced[slot] = 1'b0;
+          relooks[slot] = 0;
+          plain_forces[slot] = 0;
+          forced[slot] = 1'b0;
+          forcing[slot] = chance(250);
+          quiet[slot] = 1'b0;
           held[slot] = 1'b0;
         end
       end
@@ -1146,9 +1198,12 @@ module tb_sdn;
         for (int slot = 0; slot < L1_SLOTS; slot++)
         if (rl_slot_ref[core*L1_SLOTS+slot].valid) busy.push_back(slot);
         if (busy.size() != 0 && chance(120)) begin
+          int slot;
           rl_valid[core] = 1'b1;
           rl_req[core].slot = SLOT_W'(busy[random_below(busy.size())]);
-          rl_req[core].force_walk = chance(150);
+          slot = core * L1_SLOTS + int'(rl_req[core].slot);
+          rl_req[core].force_walk = chance(forcing[slot] ? 900 : 300);
+          rl_req[core].relookup = chance(forcing[slot] ? 60 : 250);
           rl_req[core].vpn = VPN_W'(next_random());
         end
       end
@@ -1157,21 +1212,20 @@ module tb_sdn;
         if (rl_valid[core] && rl_ready[core]) begin
           int slot;
           slot = core * L1_SLOTS + int'(rl_req[core].slot);
-          if (total[slot] == 0) first_forced[slot] = rl_req[core].force_walk;
-          total[slot]++;
-          if (rl_req[core].force_walk) forces[slot]++;
+          kinds[{rl_req[core].force_walk, rl_req[core].relookup}]++;
+          if (rl_req[core].relookup) relooks[slot]++;
+          else if (rl_req[core].force_walk) plain_forces[slot]++;
+          if (rl_req[core].force_walk) forced[slot] = 1'b1;
         end
       end
 
       // hold after this cycle's edge, from the counts after this cycle's lookups
       hold_next  = 1'b0;
       by_results = 1'b0;
-      foreach (total[slot]) begin
-        int relookups;
-        relookups = total[slot] - 1 - (!first_forced[slot] && forces[slot] > 0 ? 1 : 0);
-        if (rl_slot_ref[slot].valid && total[slot] > 0 && relookups >= RESTART_LIMIT) begin
+      foreach (relooks[slot]) begin
+        if (rl_slot_ref[slot].valid && relooks[slot] >= RESTART_LIMIT) begin
           hold_next = 1'b1;
-          if (forces[slot] > 0) forced_holds++;
+          if (forced[slot]) forced_holds++;
         end
         if (rl_bcast.valid && rl_bcast.slots[slot/L1_SLOTS][slot%L1_SLOTS] && rl_walk_hold)
           held[slot] = 1'b1;
@@ -1186,10 +1240,15 @@ module tb_sdn;
     $display(
         "relookup holds: %0d rises, %0d cycles without the walk hold, %0d with a forced walk, %0d kept by walk results, %0d resets",
         rises, relookup_holds, forced_holds, result_holds, resets);
+    $display(
+        "lookups: %0d plain, %0d forced, %0d relookups, %0d forced relookups, %0d slots quiet after %0d forced walks",
+        kinds[0], kinds[2], kinds[1], kinds[3], quiet_slots, RESTART_LIMIT + 1);
     if (rises < 20) fail("too few relookup holds raised");
     if (relookup_holds == 0) fail("no relookup hold apart from the walk hold");
     if (forced_holds == 0) fail("no relookup hold of a slot with a forced walk");
     if (result_holds == 0) fail("no hold kept by a slot that a walk result reached");
+    if (quiet_slots < 100) fail("too few slots with many forced walks without relookup");
+    if (kinds[1] == 0 || kinds[2] == 0 || kinds[3] == 0) fail("some kind of lookup never sent");
     if (resets == 0) fail("no reset");
   endtask
 
