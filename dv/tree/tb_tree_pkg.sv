@@ -33,6 +33,7 @@ package tb_tree_pkg;
   `include "tb_tree_stall_tests.svh"
   `include "tb_tree_link_tests.svh"
   `include "tb_tree_held_tests.svh"
+  `include "tb_tree_hold_tests.svh"
 
   function automatic tb_tree_test create_tree_test(string name, tb_tree_env env);
     case (name)
@@ -106,6 +107,10 @@ package tb_tree_pkg;
       end
       "bcast_held": begin
         tb_bcast_held_test test = new(env);
+        return test;
+      end
+      "hold_forced_walk": begin
+        tb_hold_forced_walk_test test = new(env);
         return test;
       end
       default: return null;
