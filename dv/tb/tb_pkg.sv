@@ -193,6 +193,7 @@ package tb_pkg;
   `include "tb_walk_fault_tests.svh"
   `include "tb_walk_cache_tests.svh"
   `include "tb_perm_mix_tests.svh"
+  `include "tb_restart_hold_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -426,6 +427,14 @@ package tb_pkg;
       end
       "perm_mix": begin
         tb_perm_mix_test test = new(env);
+        return test;
+      end
+      "hold_one_fence": begin
+        tb_hold_one_fence_test test = new(env);
+        return test;
+      end
+      "hold_fences": begin
+        tb_hold_fences_test test = new(env);
         return test;
       end
       default: return create_rules_test(name, env);
