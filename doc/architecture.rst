@@ -411,8 +411,8 @@ with ``FAULT_AT_VS_PERM``, so it reads no more than the VS walk, and the walk
 commits nothing. Every slot of the result checks its own request against the
 leaf's permissions and answers the page fault. A slot whose own check passes,
 because it joined within about four cycles of the leaf's event or after it,
-walks again with ``force_walk``, which dkt_sdn_relookup counts as its first
-forced walk unless the slot has made one before.
+walks again with ``force_walk``. No fence caused that lookup, so
+dkt_sdn_relookup does not count it.
 
 Walk restart
 ------------
@@ -444,9 +444,13 @@ walk restarted after the fence, and looks up again. The new lookup starts a
 new walk with a count of zero if the L2 misses, and the walker hold drops when
 the old walker is freed, so a steady stream of fences can keep the slot
 relooking forever. dkt_sdn_relookup therefore watches the L2 request port of
-every slice and counts, per miss slot, the lookups after its first one,
-leaving out its first forced walk. A slot that reaches RESTART_LIMIT
-relookups raises the hold from the next cycle until the slot is freed. A slot
+every slice and counts, per miss slot, the lookups that carry the
+``relookup`` bit of ``l2_req_t``. A slot sets that bit on the lookup that
+follows a discard, which only a kill or an address probe that reaches the
+slot causes. Its first lookup and its forced walks, for a G-stage replay or
+a walk again after a VS permission end, are not counted. A slot that reaches
+RESTART_LIMIT relookups raises the hold from the next cycle until the slot
+is freed. A slot
 that a walk result reaches while the walker hold is high keeps the hold up in
 the same way, so the hold does not fall between the end of a walk at the limit
 and the answer of its requests. The walker hold and the relookup hold together

@@ -11,9 +11,9 @@ Synthesis
 submodule alone, and times the netlist at 2.6 ns and the slow corner before
 placement. Only data pins are timed, because the reset still fans out
 unbuffered. ``scripts/synth_report`` prints the figures from the flow's
-reports. The last run, on commit 9005e16, whose RTL is that of the README's
-commit, took 56 minutes on two CPUs beside layouts, make gate and testbench
-runs. Its memory was not measured. An earlier run of older RTL peaked at
+reports. The last run, on commit 3c15285, whose RTL differs from that of
+the README's commit only in a comment, took 59 minutes on two CPUs beside
+layouts and testbench runs. Its memory was not measured. An earlier run of older RTL peaked at
 3.4 GB, and 4.7 GB in its timing step.
 
 Worst slack is given by the unit of the endpoint, among the 20,000 worst
@@ -28,66 +28,75 @@ endpoints of the block.
      - Macros
      - Worst setup slack
    * - dkt_l1
-     - 676,521
-     - 87,466.1
+     - 681,401
+     - 87,989.8
      - 0
-     - +354.5 ps
+     - +370.5 ps
    * - dkt_l2
-     - 457,868
-     - 73,578.2
+     - 458,441
+     - 73,601.1
      - 64
-     - above +606.9 ps
+     - above +616.9 ps
    * - dkt_ctx
      - 239,342
      - 29,961.0
      - 0
-     - above +606.9 ps
+     - above +616.9 ps
    * - dkt_walk
      - 139,761
      - 18,769.1
      - 0
-     - above +606.9 ps
+     - above +616.9 ps
    * - dkt_vswc
      - 115,995
      - 13,613.1
      - 0
-     - above +606.9 ps
+     - above +616.9 ps
    * - dkt_gtlb
-     - 60,917
-     - 10,221.3
+     - 60,842
+     - 10,213.4
      - 8
-     - above +606.9 ps
+     - above +616.9 ps
    * - dkt_wsched
-     - 47,838
-     - 5,444.0
+     - 47,023
+     - 5,415.8
      - 0
-     - above +606.9 ps
+     - above +616.9 ps
    * - dkt_sdn
      - 30,934
      - 4,223.0
      - 0
-     - above +606.9 ps
+     - +614.4 ps
    * - dkt_sdn_relookup
-     - 2,030
-     - 275.2
+     - 1,382
+     - 186.2
      - 0
-     - above +606.9 ps
+     - above +616.9 ps
    * - dkt_scrub
      - 315
      - 41.1
      - 0
-     - above +606.9 ps
+     - above +616.9 ps
 
-The block has 1,771,521 cells and 243,592.0 um2 with its 72 macros. The
-worst endpoints are the miss slot registers of a slice (+354.5 ps), on a path
+The block has 1,775,436 cells and 244,013.5 um2 with its 72 macros. The
+worst endpoints are the miss slot registers of a slice (+370.5 ps), on a path
 from the result register of an L2 bank through the L2 response of the slice
 into the result write of a slot, and then the ready outputs of the core
-request ports (+371.7 ps to +432.7 ps). The port path runs from the tree
+request ports (+371.7 ps). The port path runs from the tree
 straps through the fence hold and grant of dkt_sdn and the request skid of a
 slice, 618 ps between the 780 ps delays of the two ports. The straps are
 static, so this path is timed only because the SDC gives every port the same
-delay. dkt_wsched grew from 29,505 to 47,838 cells, for the VS permission
-classes that it forms for each walker from the slots that it holds.
+delay. dkt_sdn_relookup shrank from 2,030 to 1,382 cells, because it no
+longer keeps a first-lookup and a forced-walk flag per slot, and each slice
+gained a relookup flag per miss slot.
+
+The run on commit 9005e16 had 1,771,521 cells and 243,592.0 um2, with its
+worst endpoint at +354.5 ps in the same miss slot registers and the port path
+at +371.7 ps. dkt_wsched grew there from 29,505 to 47,838 cells, for the VS
+permission classes that it forms for each walker from the slots that it
+holds. It has 47,023 cells in the run on 3c15285 with the same RTL, and
+dkt_gtlb 60,842 against 60,917, so a unit's count can move by up to 2% from
+one run to the next without an RTL change.
 
 The run on commit 341c991 had 1,754,326 cells and 241,719.4 um2, with the
 same port path at +371.7 ps and its worst flop endpoint at +458.6 ps in the
@@ -316,17 +325,18 @@ Results
 ~~~~~~~
 
 The README figures come from one whole run of ``make gate`` on commit
-5b2f1ee, whose RTL is that of the README's commit, with ``JOBS=2`` on a
-machine of eight CPUs shared with a full-size synthesis, three layouts and
-testbench runs, at a load average of about 14. It took 20 minutes. The
-netlist has 320,164 cells (54,060.8 um2, 40 macros) and instantiates two
-sequential cells, DFFHQx4 (24,578) and DFFASRHQNx1 (11,969), and both have a
-model of the block's own. The smoke on the netlist gives the figures of the
+34bf650, whose RTL is that of the README's commit, with ``JOBS=2`` on a
+machine of eight CPUs shared with a full-size synthesis and testbench runs,
+at a load average of about 5. It took 22 minutes. The netlist has 319,475
+cells (53,998.3 um2, 40 macros) and instantiates two sequential cells,
+DFFHQx4 (24,582) and DFFASRHQNx1 (11,961), and both have a model of the
+block's own. The smoke on the netlist gives the figures of the
 RTL (12 responses, 1,001 cycles, 98 memory reads). It runs without the checks
 that need signals inside the block, and prints that the fence admission and
 restart hold checks are off (``doc/verification.rst``). The time and the
 largest process of each step, as ``scripts/gate`` prints them, are listed
-below. Earlier runs passed on commit 341c991 with 318,998 cells, on commit
+below. Earlier runs passed on commit 5b2f1ee with 320,164 cells, on commit
+341c991 with 318,998 cells, on commit
 0b5f885 with 317,798 cells, on commit 30c80b3, whose RTL is that of 0b5f885,
 and on commit 7900680 with 318,868 cells.
 
@@ -337,26 +347,26 @@ and on commit 7900680 with 318,868 cells.
      - Wall time
      - Largest process
    * - Comparison of the 9 flop models with the PDK's (Icarus)
-     - 131 s
+     - 128 s
      - 0.01 GB
    * - ``dv/tb`` build at the reduced sizes on the RTL
-     - 214 s
-     - 0.33 GB
+     - 183 s
+     - 0.32 GB
    * - Smoke on the RTL
      - 0 s
      - 0.02 GB
    * - Synthesis of the reduced sizes
-     - 384 s
+     - 397 s
      - 1.06 GB
    * - ``dv/tb`` build on the netlist, 18 blocks
-     - 416 s
+     - 532 s
      - 1.00 GB
    * - Smoke on the netlist
-     - 4 s
+     - 2 s
      - 0.04 GB
    * - Reset check (Icarus build and run)
      - 59 s
-     - 3.51 GB
+     - 3.50 GB
 
 The routed netlist of a unit has not been simulated, and whether it could be
 was not tried.
@@ -398,7 +408,14 @@ Unit runs
 ~~~~~~~~~
 
 The README lists the last run of each unit and the commit it ran on. The
-four units whose RTL changed with the VS permission classes and the global
+three units whose RTL changed with the relookup bit of the L2 request,
+dkt_l1_slice, dkt_l2_front and dkt_sdn_relookup, were laid out again on
+commit 3c15285, two at a time with two cores each (2,452 s, 1,215 s and
+177 s), beside a full-size synthesis and testbench runs. dkt_l2_front does
+not read the new bit, but its request port is wider by it. All three passed
+with the margins of ``syn/config.mk`` (10 ps, 10 ps and 2 ps).
+
+The four units whose RTL changed with the VS permission classes and the global
 bit of the VS walk cache were laid out again: dkt_walk and dkt_vswc on commit
 d83db02, two at a time with three cores each (7,510 s and 2,339 s) beside a
 full-size synthesis, make gate and testbench runs, dkt_wsched on commit
@@ -407,15 +424,18 @@ cores). On commit d83db02 dkt_l1_slice missed hold at the fast corner by
 0.8 ps on one endpoint with the 2 ps margin (4,852 s), and on commit 9005e16
 dkt_wsched missed by 0.4 ps (1,175 s), so both now repair hold with 10 ps.
 
-Later commits left the netlists of these units as laid out, and left those
-of the other ten units as they were on commit 341c991. This was checked by
+Later commits left the netlists of every unit as laid out. This was checked by
 elaborating each unit at the reduced sizes with Yosys (``read_slang`` of the
 sources of ``rtl/dkt_top.f`` with ``-DDKT_SMALL -DDKT_ASAP7_MACROS
 -DSYNTHESIS``, then ``hierarchy``, ``proc``, ``flatten``, ``opt -full``,
 ``opt_clean -purge`` and ``rename -enumerate``) on the commit of its layout
-and on commit 9005e16, whose RTL is that of the README's commit. The written
-RTLIL of the two commits differs only in its source-line attributes. The
-check was run by hand and is not a make target.
+and on commit 08c65bb, whose RTL is that of the README's commit, both
+flattened and with the unit's submodules kept. The written RTLIL of the two
+commits differs only in its source-line attributes. The check was run by
+hand and is not a make target. Between commits 0b1baca or 341c991 and
+3c15285 it finds dkt_l1_slice, dkt_l2_front and dkt_sdn_relookup changed,
+each by its port width and dkt_l1_slice and dkt_sdn_relookup also by their
+relookup logic.
 
 The earlier runs of every unit were on commit 341c991. dkt_ctx ran alone with eight cores (4,929 s, 18.3 GB in
 detailed routing) beside testbench sweeps, and then dkt_sdn, dkt_l2_huge,

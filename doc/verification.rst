@@ -308,6 +308,28 @@ Tests
        test fails unless some burst was taken in one cycle on two cores,
        some back to back on one core, and some had a VS page fault and a
        request that passed the VS check walked together.
+   * - hold_one_fence
+     - Under Sv48 over Sv48x4, a VS leaf with R and X but not W and a G leaf
+       of the final page with X and U only. Core 0 fetches the page cold,
+       core 1 stores to it (cause 15 at the VS leaf) and core 2 loads from it
+       (cause 21 with the final gpa) while the store walks, so that the
+       load's forced walk can join the store's walk too late and walk again.
+       One hfence.vvma of the page from core 3 then meets the load. The
+       case with 22-cycle memory and the load 38 cycles after the fetch's
+       answer runs first, and then 59 cases with memory latency drawn from
+       20 to 49 and the load 0 to 35 cycles after the store's leaf read.
+       The restart hold must stay low throughout, and unrelated sfence.vma
+       offered by core 0 every 20 or so cycles until the load is answered
+       must be taken within 13 cycles. A case counts as reaching the state
+       when the load was outstanding with two forced lookups at the fence
+       and looked up again after it, and the test fails if none does.
+   * - hold_fences
+     - The same tables at memory latencies of 20, 33 and 49 cycles, with a
+       cold load and with a load that walks a second time as above.
+       Covering fences follow one another until the load is answered. The
+       hold must rise once, never before the load is taken, fall within 4
+       cycles of the answer, and no core fence may be taken while it is
+       high.
    * - global_bare
      - Sixteen global 4K VS leaves of an Sv39 context over Sv48x4, whose
        addresses are also guest-physical pages of the same VMID. Each page is
@@ -1532,6 +1554,20 @@ reaches for responses accepted from its answer on.
        lookups of a changed page handshaken 2 to 4 cycles after its context
        fence at the origin, and some up to 8 cycles after an ack or done
        elsewhere, must be answered before the fence.
+   * - hold_forced_walk
+     - In leaf 2, under Sv48 over Sv48x4, a fetch of a page whose VS leaf
+       lacks W and whose G leaf allows only X, then a store that ends its
+       walk at the VS leaf (cause 15) and a load that fails the G stage
+       (cause 21), whose forced walk may join the store's walk too late and
+       walk again. One hfence.vvma of the page then meets the load. The
+       memory latency (20 to 49 cycles) and the load's offset from the
+       store's leaf read (0 to 35 cycles) are swept over 59 cases a seed,
+       after the case with 22 cycles and the load 38 cycles after the
+       fetch's answer. With one covering fence no hold may rise on link 1,
+       and fences of another VM offered at root core 3 meanwhile must be
+       taken within 9 cycles. Cases are counted as reaching the state when
+       the load reads the VS leaf again outside its own forced walk while
+       the fence is open.
    * - bcast_held
      - A core of one instance holds ready low on a covered translation
        response while another instance broadcasts a fence of each of the 16
@@ -1582,6 +1618,11 @@ credit delay. The root held at most 22 to 25 applies without their dones, so
 the stop at 32 is reached only by ``bcast_apply_room``. ``bcast_walk_mix``
 passes on seeds 1 and 2, with 24 restart holds rising on the links during
 the broadcast streams of seed 1 and no core fence taken inside a hold span.
+
+``hold_forced_walk`` passes on seeds 1 and 2, where 13 and 6 of 61 cases
+reached the state. On the RTL of commit 72c0e6e it failed on both seeds,
+because the leaf raised the hold in 4 and 7 cases, every one of them counted
+as reaching the state, and a root fence waited up to 67 cycles.
 
 ``bcast_held`` passes on its eight lines under ``make test UNIT=dv/tree``,
 in 18 to 35 seconds each. In the three lines over an active G stage, 10 cases
@@ -1959,8 +2000,9 @@ Unit testbenches
      - Four fence units joined as a tree with delayed credits: every fence
        kind, parked retries, probes, broadcasts from every instance, the
        restart hold across the links and reset in mid-traffic. The relookup
-       hold is checked every cycle against a count of each miss slot's
-       lookups kept by the testbench. A waiting eviction withholds the grant
+       hold is checked every cycle against the testbench's count of the
+       lookups of each miss slot that carry the relookup bit, among first
+       lookups and forced walks with and without it. A waiting eviction withholds the grant
        of every source for one cycle (evict_withhold).
    * - dv/unit/wc
      - VS walk cache levels and fences, G-TLB sizes, replacement, epochs, G
@@ -2458,7 +2500,7 @@ passing unmutated. A build error, a wall-clock time-out or a test that fails
 unmutated fails the target. A testbench's own cycle watchdog is a failure of
 the test and counts as a kill.
 
-The table holds 36 rows, all enabled. Thirty were drawn by
+The table holds 37 rows, all enabled. Thirty were drawn by
 ``scripts/draw_mutants``, which picks lines at random across the units, half
 of them in control logic, and a fault for each from a fixed list of
 operators. M30 left the table because it does not build, and M31 was drawn
@@ -2467,7 +2509,7 @@ gives the sizes of those proofs. In the ``bash .ci/run`` of commit cab3b43,
 ``make mutants`` killed 33 rows, proved M16 equivalent and waived M17 and
 M19.
 
-Rows M32 to M37 were placed by hand on lines that changed after the draw and
+Rows M32 to M38 were placed by hand on lines that changed after the draw and
 are not part of the drawn sample. Each plants a plausible design error and
 is killed by a unit test. The first error of each run is given below. For
 M36 and M37, where an assertion of the RTL stops the run, the first error of
@@ -2507,8 +2549,8 @@ the testbench's own checks is taken from a rerun with
      - The relookup hold is decoded from the registered count, one cycle
        late.
      - sdn relookup, seed 15
-     - The hold is low in the cycle after the third lookup of one slot
-       (cycle 7), then HoldMatchesCounts.
+     - The hold is low in the cycle after the relookup that reaches the
+       limit (cycle 15), then HoldMatchesCounts.
    * - M36
      - dkt_wsched_merge, free-entry count
      - The count of free entries below an entry wraps at 8 instead of
@@ -2523,11 +2565,19 @@ the testbench's own checks is taken from a rerun with
      - walk count, seed 1
      - PteStageAligned at cycle 52. The testbench sees a wrong read address
        at cycle 55.
+   * - M38
+     - dkt_sdn_relookup, relooked
+     - Every lookup of a busy slot counts, forced walks and first lookups
+       included.
+     - sdn relookup, seed 15
+     - The hold is high from cycle 5, after a first lookup and a forced walk
+       without the relookup bit.
 
 Run alone with ``scripts/run_mutants --only``, JOBS=2 and ccache disabled on
 a shared machine, the mutated builds of M32 to M37 took 27 s, 47 s, 52 s,
 28 s, 33 s and 51 s, and every test run took under a second except
-evict_fence_stream (7 s).
+evict_fence_stream (7 s). M35 and M38 ran together in 64 s, builds
+included.
 
 Probe of later tests
 ~~~~~~~~~~~~~~~~~~~~
