@@ -275,8 +275,9 @@ two CPUs shared with layouts and testbench runs). The figures by unit are in
 
 Measured by `make model` on commit 341c991, whose models are those of this
 README's commit, in 451 s on eight CPUs shared with a layout and testbench
-runs. It passed again on commit 7e48fd2, whose models are also those of this
-commit, and the figures of that run were not recorded.
+runs. It passed again on commit 7e48fd2, whose figures were not recorded,
+and on commit b0305a6 with the same state counts in about three minutes
+(the longest search 47 seconds) on a machine shared with testbench runs.
 
 | Figure | Measured |
 |---|---|
@@ -377,21 +378,22 @@ fails on any error that its pattern does not match.
 
 ## Release
 
-Release 1.1 is the commit that adds this section, of 24 December 2026. It
-ends a walk at a VS leaf that fails the VS permission check of every request
-it serves, and keeps the G bits of the VS pointers above each table in the VS
-walk cache. Its RTL is that of commit 9005e16, and its flow files are those
-of commit cf290b0. After cf290b0 only the testbenches, the coverage list and
-the documents changed. `bash .ci/run` passes on every landing, and the known
-issues above hold no data corruption and no hang.
+Release 1.2 is the commit that adds this section, of 24 December 2026. Only
+the lookups that a fence made necessary now count toward the restart hold,
+so a forced walk of any kind, such as a G-stage replay or a walk again after
+a VS permission end, no longer lets one fence raise the hold. Its RTL is that
+of commit 08c65bb, and its flow files are those of commit cf290b0. After
+08c65bb only the testbenches and the documents changed. No ECO or metal
+change was made, so none is kept. `bash .ci/run` passes on every landing,
+and the known issues above hold no data corruption and no hang.
 
 | Check | Passes when | Last result |
 |---|---|---|
 | `bash .ci/run` | every target passes on a clean clone with an empty HOME | passes at every landing (see Times for the run on b373246) |
-| `make model` | every model finishes without error within five minutes | no error on commits 341c991 and 7e48fd2, whose models are those of this release |
-| `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 9005e16 |
-| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | all 14 units pass, four of them laid out again for this release and ten on commit 341c991, each with the netlist of the release RTL (see Layout) |
-| `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 5b2f1ee. The netlist smoke runs without the fence admission and restart hold checks and the monitors bound into units, which need signals inside the block. |
+| `make model` | every model finishes without error within five minutes | no error on commits 341c991, 7e48fd2 and b0305a6, whose models are those of this release |
+| `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 3c15285, whose RTL differs from the release only in a comment |
+| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | all 14 units pass, three of them laid out again for this release on commit 3c15285, each with the netlist of the release RTL (see Layout) |
+| `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 34bf650. The netlist smoke runs without the fence admission and restart hold checks and the monitors bound into units, which need signals inside the block. |
 | Known issues | each is fixed, or is neither a data corruption nor a hang | none of the issues listed is a data corruption or a hang (see Known issues) |
 
 `make synth` fails on negative setup slack, as `make pnr` does, and on a
