@@ -2505,8 +2505,8 @@ The table holds 37 rows, all enabled. Thirty were drawn by
 of them in control logic, and a fault for each from a fixed list of
 operators. M30 left the table because it does not build, and M31 was drawn
 in its place. M16, M17 and M19 are equivalent, proved by eqy, and the README
-gives the sizes of those proofs. In the ``bash .ci/run`` of commit cab3b43,
-``make mutants`` killed 33 rows, proved M16 equivalent and waived M17 and
+gives the sizes of those proofs. In the ``bash .ci/run`` of commit f729345,
+``make mutants`` killed 34 rows, proved M16 equivalent and waived M17 and
 M19.
 
 Rows M32 to M38 were placed by hand on lines that changed after the draw and
@@ -2752,7 +2752,7 @@ Results
 ~~~~~~~
 
 The figures come from the ``make coverage`` of one ``bash .ci/run`` on a
-clean clone of commit b373246 with an empty HOME, 187 runs, all passing. The
+clean clone of commit f729345 with an empty HOME, 189 runs, all passing. The
 target reported them as met and listed the four points below as missed.
 
 =========  ============  =======  ==========  =======
@@ -2760,16 +2760,16 @@ Unit       Lines         Share    Branches    Share
 =========  ============  =======  ==========  =======
 ctx        174 of 174    100.0%   104 of 104  100.0%
 dkt_top    32 of 32      100.0%   21 of 22    95.5%
-l1         116 of 116    100.0%   146 of 146  100.0%
+l1         117 of 117    100.0%   148 of 148  100.0%
 l2         264 of 264    100.0%   116 of 116  100.0%
 lib        66 of 66      100.0%   40 of 42    95.2%
 pte        13 of 13      100.0%   6 of 6      100.0%
 scrub      15 of 15      100.0%   14 of 14    100.0%
-sdn        122 of 122    100.0%   110 of 110  100.0%
+sdn        119 of 119    100.0%   106 of 106  100.0%
 walk       283 of 283    100.0%   96 of 96    100.0%
 wc         175 of 175    100.0%   111 of 112  99.1%
 wsched     70 of 70      100.0%   58 of 58    100.0%
-total      1330 of 1330  100.0%   822 of 826  99.5%
+total      1328 of 1328  100.0%   820 of 824  99.5%
 =========  ============  =======  ==========  =======
 
 All four cover properties of the RTL (FourLaneMerge, QueueFullBackpressure,
