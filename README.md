@@ -374,6 +374,7 @@ fails on any error that its pattern does not match.
 | Seed sweeps of the fence tests | After the fix of the held-response watch, `fence_stall_random` and `bcast_stall` were to run on 1,000 new seeds each and `fence_random` and `bcast_random` on 200 each, outside `make test`. Three sweeps reached 357, 476 (and 24 run by hand), 133 and 152 seeds, and every seed passed or is in the test list and passes (`doc/verification.rst`, Seed sweeps of the held-response tests). A seed takes about 50 s of an idle CPU at the full sizes, so the remaining 1,258 seeds need about 21 CPU hours. |
 | Review findings not applied | These findings of a reading of every line of `rtl/` were not applied: the L1 refill check against address probes (`rtl/l1/dkt_l1_slots.sv`, line 389) ignores whether the fill is global and drops more refills than it needs to, never fewer; dkt_scrub registers its urgency input once more after dkt_ctx, one cycle of delay; dkt_walk_commit reads one row past its fill log on a walk of five records, whose value is never used but is unknown in simulation; and names, widths, comments and assertion-only logic in several units. |
 | Walk ended by the VS permission check fills nothing | A two-stage walk whose VS leaf fails the VS check of every request it serves ends at the leaf and commits nothing, walk caches included, where before it translated the final guest-physical address and filled the L2. A later request of another access type to that page therefore walks again from the root. With a store to a page whose VS leaf lacks W answered by a page fault, a load of the page from another core 17 or more cycles later made a full walk (20 reads under Sv48 over Sv48x4, about 150 cycles) instead of an L2 hit of 7 cycles (a directed run outside `make test`, on commit d83db02, whose walker and walk commit are those of this commit). Committing the walk-cache records of such a walk without its L2 fill would remove most of these reads. |
+| Forced walks in the response bound | The miss-slot term of the response bound in `doc/interface.rst` allows a slot one forced walk without a fence, but a slot can make two: the G-stage replay of an L2 hit whose G permissions deny it, and a walk again when that walk joined a walk that ended at its VS leaf too late for its class to be counted. Whether a walk again can repeat was not settled from the RTL. A probe outside `make test` (about 4,000 cases of a load joining a store's walk that fails at the VS leaf, with memory latencies of 1 to 40 cycles, extra loads on the load's core and, in 2,500 cases, every walker kept busy by faulting walks and stores sent again on their faults) saw at most one walk again per load and answers of up to 1,005 cycles, every one matching the model. The bound was not derived again for these lookups. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
 
 ## Release
