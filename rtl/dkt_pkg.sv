@@ -281,13 +281,14 @@ package dkt_pkg;
     tlb_epoch_t epoch;
   } l2_resp_t;
 
-  // l2 miss to the walk scheduler
+  // l2 miss to the walk scheduler; a forced miss joins no walk that has begun
   typedef struct packed {
     logic [CORE_W-1:0] core;
     logic [SLOT_W-1:0] slot;
     logic [VPN_W-1:0] vpn;
     logic [VMID_IDX_W-1:0] vmid_idx;
     logic [CTX_IDX_W-1:0] ctx_idx;
+    logic force_walk;
   } miss_req_t;
 
   typedef struct packed {

@@ -178,7 +178,8 @@ module dkt_l1_slots
     assign check[slot] = check_attr(attr_q[slot], result_q[slot]);
 
     // A walk ends at its vs leaf when every class it knew of fails there. A slot whose own
-    // check passes, because it joined the walk too late to be counted, walks again.
+    // check passes, because it joined the walk too late to be counted, walks again. Its forced
+    // miss joins no walk that has begun, so that walk counts its class and it never walks again.
     assign walk_again[slot] = result_q[slot].fault_point == FAULT_AT_VS_PERM
                            && check[slot].status != RESP_PAGE_FAULT;
     assign to_force[slot] = (!from_walk_q[slot] && check[slot].status == RESP_GUEST_PAGE_FAULT)
@@ -229,6 +230,7 @@ module dkt_l1_slots
 
     `DKT_ASSERT(WalkAgainFromWalk,
                 state_q[slot] == SLOT_RESULT && walk_again[slot] |-> from_walk_q[slot])
+    `DKT_ASSERT(WalkAgainOnce, state_q[slot] == SLOT_RESULT && walk_again[slot] |-> !force_q[slot])
     `DKT_ASSERT(VsPermAnswersPageFault,
                 resp_valid_o[slot] && result_q[slot].fault_point == FAULT_AT_VS_PERM
                 |-> check_q[slot].status == RESP_PAGE_FAULT)

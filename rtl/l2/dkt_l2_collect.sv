@@ -129,6 +129,7 @@ module dkt_l2_collect
           info_q[core][slot].vpn <= accept_info_i[core].vpn;
           info_q[core][slot].vmid_idx <= accept_info_i[core].vmid_idx;
           info_q[core][slot].ctx_idx <= accept_info_i[core].ctx_idx;
+          info_q[core][slot].force_walk <= accept_info_i[core].force_walk;
         end
         if (busy_q[core][slot] && !hit_q[core][slot] && new_hit) begin
           payload_q[core][slot] <= payload_new;
@@ -216,6 +217,7 @@ module dkt_l2_collect
       miss_d.vpn = info_q[miss_d.core][miss_d.slot].vpn;
       miss_d.vmid_idx = info_q[miss_d.core][miss_d.slot].vmid_idx;
       miss_d.ctx_idx = info_q[miss_d.core][miss_d.slot].ctx_idx;
+      miss_d.force_walk = info_q[miss_d.core][miss_d.slot].force_walk;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -136,6 +136,7 @@ package dkt_l2_pkg;
     logic [VPN_W-1:0] vpn;
     logic [VMID_IDX_W-1:0] vmid_idx;
     logic [CTX_IDX_W-1:0] ctx_idx;
+    logic force_walk;
   } miss_info_t;
 
   typedef struct packed {

@@ -77,8 +77,10 @@ module dkt_wsched_merge
 
     assign lane_key[lane] = '{ctx_idx: miss_i[lane].ctx_idx, vpn: miss_i[lane].vpn};
 
+    // A forced miss joins only a walk that has not begun, whose classes count its own
+    // before any vs leaf is read, so its walk cannot end at the vs leaf while its check passes.
     for (genvar walker = 0; walker < WALKERS; walker++) begin : g_walker
-      assign walker_match[walker] = walker_attachable_i[walker]
+      assign walker_match[walker] = walker_attachable_i[walker] && !miss_i[lane].force_walk
                                   && walker_key_i[walker] == lane_key[lane];
     end
 
@@ -88,8 +90,10 @@ module dkt_wsched_merge
     end
 
     for (genvar peer = 0; peer < LANES; peer++) begin : g_peer
+      // a forced lane follows only a forced peer, which never takes a walker
       if (peer < lane) begin : g_lower
-        assign peer_match[peer] = miss_valid_i[peer] && lane_key[peer] == lane_key[lane];
+        assign peer_match[peer] = miss_valid_i[peer] && lane_key[peer] == lane_key[lane]
+                                && (miss_i[peer].force_walk || !miss_i[lane].force_walk);
       end else begin : g_upper
         assign peer_match[peer] = 1'b0;
       end
@@ -266,6 +270,8 @@ module dkt_wsched_merge
     `DKT_ASSERT(FollowerLeads,
                 miss_ready_o[lane] && peer_found[lane] && !record_hit[lane]
                 |-> leader[peer_index[lane]] && miss_ready_o[peer_index[lane]])
+    `DKT_ASSERT(ForcedJoinsNoWalker,
+                miss_ready_o[lane] && miss_i[lane].force_walk |-> owner_o[lane].pending)
     `DKT_ASSERT(AllocIntoFree, (alloc_o[lane] & pending_valid_i) == '0)
     `DKT_ASSERT_ONEHOT0(AllocOneHot, alloc_o[lane])
 
