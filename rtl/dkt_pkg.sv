@@ -281,7 +281,7 @@ package dkt_pkg;
     tlb_epoch_t epoch;
   } l2_resp_t;
 
-  // l2 miss to the walk scheduler; a forced miss joins no walk that has begun
+  // l2 miss to the walk scheduler
   typedef struct packed {
     logic [CORE_W-1:0] core;
     logic [SLOT_W-1:0] slot;

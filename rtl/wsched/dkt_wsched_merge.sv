@@ -68,6 +68,7 @@ module dkt_wsched_merge
 
   // key compare against walkers, pending entries and lower lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [WALKERS-1:0] walker_busy_key;
     logic [WALKERS-1:0] walker_match;
     logic [PENDING_ENTRIES-1:0] pending_match;
     logic [LANES-1:0] peer_match;
@@ -80,8 +81,9 @@ module dkt_wsched_merge
     // A forced miss joins only a walk that has not begun, whose classes count its own
     // before any vs leaf is read, so its walk cannot end at the vs leaf while its check passes.
     for (genvar walker = 0; walker < WALKERS; walker++) begin : g_walker
-      assign walker_match[walker] = walker_attachable_i[walker] && !miss_i[lane].force_walk
-                                  && walker_key_i[walker] == lane_key[lane];
+      assign walker_busy_key[walker] = walker_attachable_i[walker]
+                                     && walker_key_i[walker] == lane_key[lane];
+      assign walker_match[walker] = walker_busy_key[walker] && !miss_i[lane].force_walk;
     end
 
     for (genvar entry = 0; entry < PENDING_ENTRIES; entry++) begin : g_entry
@@ -90,10 +92,12 @@ module dkt_wsched_merge
     end
 
     for (genvar peer = 0; peer < LANES; peer++) begin : g_peer
-      // a forced lane follows only a forced peer, which never takes a walker
+      // A forced lane follows an unforced peer only while no busy walker holds the key, because
+      // the peer then leads a new entry, and two leaders would put the key in two entries.
       if (peer < lane) begin : g_lower
         assign peer_match[peer] = miss_valid_i[peer] && lane_key[peer] == lane_key[lane]
-                                && (miss_i[peer].force_walk || !miss_i[lane].force_walk);
+                                && (miss_i[peer].force_walk || !miss_i[lane].force_walk
+                                    || walker_busy_key == '0);
       end else begin : g_upper
         assign peer_match[peer] = 1'b0;
       end
