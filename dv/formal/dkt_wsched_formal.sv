@@ -16,6 +16,7 @@ module dkt_wsched_formal
   input logic     [LANES-1:0][NUMBER_W-1:0] miss_number_i,
   input logic     [LANES-1:0]               miss_vpn_i,
   input logic     [LANES-1:0]               miss_ctx_i,
+  input logic     [LANES-1:0]               miss_force_i,
   input vs_need_t [SLOTS-1:0]               slot_need_i,
 
   input logic                   start_ready_i,
@@ -29,6 +30,7 @@ module dkt_wsched_formal
     logic [NUMBER_W-1:0] number;
     logic vpn;
     logic ctx;
+    logic force_walk;
   } lane_miss_t;
 
   logic [LANES-1:0] lane_valid;
@@ -57,6 +59,7 @@ module dkt_wsched_formal
   logic [SLOTS-1:0] owned_q;
   logic [SLOTS-1:0][1:0] slot_key_q;
   logic [SLOTS-1:0] key_matches;
+  logic [LANES-1:0] forced_pending;
   vs_need_t [WALKERS-1:0] walker_need;
   vs_need_t [WALKERS-1:0] need_expected_q;
 
@@ -75,7 +78,8 @@ module dkt_wsched_formal
       lane_miss[lane] = held_q[lane] ? held_miss_q[lane] : '{
           number: miss_number_i[lane],
           vpn: miss_vpn_i[lane],
-          ctx: miss_ctx_i[lane]
+          ctx: miss_ctx_i[lane],
+          force_walk: miss_force_i[lane]
       };
       lane_valid[lane] = held_q[lane]
                       || (miss_valid_i[lane] && !offered[miss_number_i[lane]]
@@ -107,8 +111,14 @@ module dkt_wsched_formal
             slot: number[SLOT_W-1:0],
             vpn: VPN_W'(lane_miss[lane].vpn),
             vmid_idx: '0,
-            ctx_idx: CTX_IDX_W'(lane_miss[lane].ctx)
+            ctx_idx: CTX_IDX_W'(lane_miss[lane].ctx),
+            force_walk: lane_miss[lane].force_walk
         };
+
+    assign forced_pending[lane] = !(lane_valid[lane] && lane_ready[lane]
+                                    && lane_miss[lane].force_walk)
+                               || u_sched.lane_owner[lane].pending;
+
   end
 
   // walker side, which frees a walker some time after its result
@@ -265,14 +275,35 @@ module dkt_wsched_formal
   assert property (@(posedge clk_i) !rst_ni || key_matches == '1);
   WalkerNeedFromSlots :
   assert property (@(posedge clk_i) !rst_ni || walker_need == need_expected_q);
+  ForcedOwnerPending :
+  assert property (@(posedge clk_i) !rst_ni || forced_pending == '1);
 
 `ifdef FORMAL
+  logic [LANES-1:0] forced_beside_walker;
+
+  // a forced lane taken while a walker of its key could take it
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_forced_cover
+    always_comb begin
+      forced_beside_walker[lane] = 1'b0;
+      for (int walker = 0; walker < WALKERS; walker++) begin
+        if (u_sched.walker_attachable[walker]
+            && u_sched.walker_key_q[walker].vpn == lane_req[lane].vpn
+            && u_sched.walker_key_q[walker].ctx_idx == lane_req[lane].ctx_idx) begin
+          forced_beside_walker[lane] = lane_valid[lane] && lane_ready[lane]
+                                    && lane_miss[lane].force_walk;
+        end
+      end
+    end
+  end
+
   ReleaseTwo :
   cover property (@(posedge clk_i) rst_ni && $countones(released) == 2);
   AttachWhileMoving :
   cover property (@(posedge clk_i) rst_ni && start_fire && u_sched.lane_to_start != '0);
   AttachOnDone :
   cover property (@(posedge clk_i) rst_ni && done_valid && u_sched.lane_to_walker != '0);
+  ForcedBesideWalker :
+  cover property (@(posedge clk_i) rst_ni && forced_beside_walker != '0);
   AllBusy :
   cover property (@(posedge clk_i) rst_ni && u_sched.pending_valid_q == '1
                   && u_sched.walker_busy_q == '1);

@@ -13,6 +13,7 @@ module tb_formal_units;
   logic [SCHED_LANES-1:0][$clog2(SCHED_SLOTS)-1:0] miss_number;
   logic [SCHED_LANES-1:0] miss_vpn;
   logic [SCHED_LANES-1:0] miss_ctx;
+  logic [SCHED_LANES-1:0] miss_force;
   dkt_pkg::vs_need_t [SCHED_SLOTS-1:0] slot_need;
   logic start_ready;
   logic [SCHED_WALKERS-1:0] attach_ok;
@@ -56,6 +57,7 @@ module tb_formal_units;
     .miss_number_i(miss_number),
     .miss_vpn_i   (miss_vpn),
     .miss_ctx_i   (miss_ctx),
+    .miss_force_i (miss_force),
     .slot_need_i  (slot_need),
     .start_ready_i(start_ready),
     .attach_ok_i  (attach_ok),
@@ -109,6 +111,7 @@ module tb_formal_units;
       miss_number = ($bits(miss_number))'($urandom());
       miss_vpn = SCHED_LANES'($urandom());
       miss_ctx = SCHED_LANES'($urandom()) & SCHED_LANES'($urandom());
+      miss_force = SCHED_LANES'($urandom()) & SCHED_LANES'($urandom());
       for (int slot = 0; slot < SCHED_SLOTS; slot++) begin
         slot_need[slot] = dkt_pkg::vs_need_t'($urandom());
       end

@@ -4,6 +4,7 @@
 rtl/dkt_pkg.sv
 rtl/l2/dkt_l2_pkg.sv
 rtl/l2/dkt_l2_huge.sv
+rtl/l2/dkt_l2_collect.sv
 dv/unit/l2/tb_l2.vlt
 dv/unit/common/tb_unit_pkg.sv
 dv/unit/l2/tb_l2.sv

@@ -8,10 +8,28 @@ module tb_l2;
   localparam int PAGES = L2_HUGE_ENTRIES + 1;
   localparam int PAGE_INDEX_W = $clog2(PAGES);
 
+  localparam int COLLECT_CYCLES = 20000;
+  localparam int COLLECT_DRAIN = 2000;
+  localparam int COLLECT_BOUND = 400;
+
   typedef struct packed {
     logic [PAGE_INDEX_W-1:0] page;
     logic [SLOT_W-1:0] slot;
   } asked_t;
+
+  // a lookup held by the collector, with the probe results still to come
+  typedef struct {
+    bit busy;
+    bit forced;
+    int since;
+    logic [VPN_W-1:0] vpn;
+    logic [VMID_IDX_W-1:0] vmid_idx;
+    logic [CTX_IDX_W-1:0] ctx_idx;
+    l2_sizes_t sizes_left;
+    bit huge_left;
+    bit hit;
+    l2_hit_t payload;
+  } collect_lookup_t;
 
   logic clk;
   logic rst_n;
@@ -28,6 +46,20 @@ module tb_l2;
   l2_fill_op_t fill;
   ctx_select_t kill;
   va_probe_t va_probe;
+
+  // collector ports
+  logic [NUM_CORES-1:0] collect_accept;
+  l2_accept_t [NUM_CORES-1:0] collect_info;
+  logic [L2_BANKS-1:0] bank_valid;
+  l2_result_t [L2_BANKS-1:0] bank_result;
+  logic [NUM_CORES-1:0] huge_valid;
+  huge_result_t [NUM_CORES-1:0] huge_result;
+  logic [NUM_CORES-1:0] collect_resp_valid;
+  l2_resp_t [NUM_CORES-1:0] collect_resp;
+  logic [MISS_LANES-1:0] miss_valid;
+  logic [MISS_LANES-1:0] miss_ready;
+  miss_req_t [MISS_LANES-1:0] miss;
+  collect_lookup_t lookups[NUM_CORES][L1_SLOTS];
 
   // pages of the current round and what each core asked for
   logic [HUGE_PAGE_W-1:0] page_of[PAGES];
@@ -61,6 +93,22 @@ module tb_l2;
     .ctx_epoch_i   ('0),
     .kill_i        (kill),
     .va_probe_i    (va_probe)
+  );
+
+  dkt_l2_collect u_collect (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .accept_i     (collect_accept),
+    .accept_info_i(collect_info),
+    .bank_valid_i (bank_valid),
+    .bank_result_i(bank_result),
+    .huge_valid_i (huge_valid),
+    .huge_result_i(huge_result),
+    .resp_valid_o (collect_resp_valid),
+    .resp_o       (collect_resp),
+    .miss_valid_o (miss_valid),
+    .miss_ready_i (miss_ready),
+    .miss_o       (miss)
   );
 
   task automatic fail(string message);
@@ -256,6 +304,199 @@ module tb_l2;
     end
   endtask
 
+  // collector: new lookups, probe results and lane backpressure of one cycle
+  task automatic drive_collect(bit traffic, int now);
+    collect_accept = '0;
+    collect_info = '0;
+    bank_valid = '0;
+    bank_result = '0;
+    huge_valid = '0;
+    huge_result = '0;
+    miss_ready = MISS_LANES'($urandom) | MISS_LANES'($urandom);
+
+    // results only reach lookups of earlier cycles, one per bank and one 1G result per core
+    for (int bank = 0; bank < L2_BANKS; bank++) begin
+      int core;
+      int slot;
+      int size;
+
+      if ($urandom_range(1) == 0) continue;
+      core = $urandom_range(NUM_CORES - 1);
+      slot = $urandom_range(L1_SLOTS - 1);
+      size = $urandom_range(NUM_SIZES - 1);
+      if (!lookups[core][slot].busy || lookups[core][slot].since >= now) continue;
+      if (!lookups[core][slot].sizes_left[size]) continue;
+      lookups[core][slot].sizes_left[size] = 1'b0;
+      bank_valid[bank] = 1'b1;
+      bank_result[bank].core = CORE_W'(core);
+      bank_result[bank].slot = SLOT_W'(slot);
+      bank_result[bank].size = page_size_e'(size);
+      bank_result[bank].hit = $urandom_range(5) == 0;
+      bank_result[bank].payload = lookups[core][slot].payload;
+      lookups[core][slot].hit |= bank_result[bank].hit;
+    end
+
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int slot;
+
+      if ($urandom_range(1) == 0) continue;
+      slot = $urandom_range(L1_SLOTS - 1);
+      if (!lookups[core][slot].busy || lookups[core][slot].since >= now) continue;
+      if (!lookups[core][slot].huge_left) continue;
+      lookups[core][slot].huge_left = 1'b0;
+      huge_valid[core] = 1'b1;
+      huge_result[core].slot = SLOT_W'(slot);
+      huge_result[core].hit = $urandom_range(19) == 0;
+      huge_result[core].payload = lookups[core][slot].payload;
+      lookups[core][slot].hit |= huge_result[core].hit;
+    end
+
+    if (!traffic) return;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int slot;
+
+      if ($urandom_range(2) != 0) continue;
+      slot = $urandom_range(L1_SLOTS - 1);
+      if (lookups[core][slot].busy) continue;
+      lookups[core][slot] = '{
+          busy: 1'b1,
+          forced: $urandom_range(1) == 0,
+          since: now,
+          vpn: VPN_W'({$urandom, $urandom}),
+          vmid_idx: VMID_IDX_W'($urandom),
+          ctx_idx: CTX_IDX_W'($urandom),
+          sizes_left: l2_sizes_t'($urandom),
+          huge_left: 1'b1,
+          hit: 1'b0,
+          payload: l2_hit_t'({$urandom, $urandom, $urandom, $urandom})
+      };
+      // a forced lookup reads no bank
+      if (lookups[core][slot].forced) begin
+        lookups[core][slot].sizes_left = '0;
+        lookups[core][slot].huge_left  = 1'b0;
+      end
+      collect_accept[core] = 1'b1;
+      collect_info[core].slot = SLOT_W'(slot);
+      collect_info[core].vpn = lookups[core][slot].vpn;
+      collect_info[core].vmid_idx = lookups[core][slot].vmid_idx;
+      collect_info[core].ctx_idx = lookups[core][slot].ctx_idx;
+      collect_info[core].sizes = l2_sizes_t'($urandom);
+      if (!lookups[core][slot].forced) collect_info[core].sizes = lookups[core][slot].sizes_left;
+      collect_info[core].force_walk = lookups[core][slot].forced;
+      collect_info[core].epoch = tlb_epoch_t'($urandom);
+    end
+  endtask
+
+  // Every lookup leaves as exactly one hit or one miss once its last result is in, and a
+  // forced one as a miss that still carries its force flag.
+  task automatic run_collect_force();
+    int now;
+    int forced_misses;
+    int plain_misses;
+    int hits;
+    int busy;
+
+    foreach (lookups[core, slot]) lookups[core][slot].busy = 1'b0;
+    forced_misses = 0;
+    plain_misses = 0;
+    hits = 0;
+
+    for (now = 0; now < COLLECT_CYCLES + COLLECT_DRAIN; now++) begin
+      drive_collect(now < COLLECT_CYCLES, now);
+      #1;
+
+      for (int core = 0; core < NUM_CORES; core++) begin
+        collect_lookup_t lookup;
+
+        if (!collect_resp_valid[core]) continue;
+        lookup = lookups[core][collect_resp[core].slot];
+        if (!lookup.busy || lookup.since >= now) begin
+          fail($sformatf("core %0d slot %0d: hit without a lookup", core, collect_resp[core].slot));
+        end else if (!lookup.hit || lookup.sizes_left != '0 || lookup.huge_left) begin
+          fail($sformatf(
+               "core %0d slot %0d: hit answered before its results", core, collect_resp[core].slot
+               ));
+        end else if (collect_resp[core].data != lookup.payload.data
+                     || collect_resp[core].epoch != lookup.payload.epoch) begin
+          fail($sformatf("core %0d slot %0d: hit payload differs", core, collect_resp[core].slot));
+        end
+        lookups[core][collect_resp[core].slot].busy = 1'b0;
+        hits++;
+      end
+
+      for (int lane = 0; lane < MISS_LANES; lane++) begin
+        collect_lookup_t lookup;
+
+        if (!(miss_valid[lane] && miss_ready[lane])) continue;
+        lookup = lookups[miss[lane].core][miss[lane].slot];
+        if (int'(miss[lane].core) % MISS_LANES != lane) begin
+          fail($sformatf("lane %0d: miss of core %0d", lane, miss[lane].core));
+        end
+        if (!lookup.busy) begin
+          fail($sformatf(
+               "lane %0d: miss of core %0d slot %0d without a lookup",
+               lane,
+               miss[lane].core,
+               miss[lane].slot
+               ));
+          continue;
+        end
+        if (lookup.hit || lookup.sizes_left != '0 || lookup.huge_left) begin
+          fail($sformatf(
+               "lane %0d: core %0d slot %0d missed with a hit or a result to come",
+               lane,
+               miss[lane].core,
+               miss[lane].slot
+               ));
+        end
+        if (miss[lane].force_walk != lookup.forced) begin
+          fail($sformatf(
+               "lane %0d: core %0d slot %0d miss force_walk %0b, lookup %0b",
+               lane,
+               miss[lane].core,
+               miss[lane].slot,
+               miss[lane].force_walk,
+               lookup.forced
+               ));
+        end
+        if (miss[lane].vpn != lookup.vpn || miss[lane].vmid_idx != lookup.vmid_idx
+            || miss[lane].ctx_idx != lookup.ctx_idx) begin
+          fail($sformatf(
+               "lane %0d: core %0d slot %0d miss key differs from its lookup",
+               lane,
+               miss[lane].core,
+               miss[lane].slot
+               ));
+        end
+        lookups[miss[lane].core][miss[lane].slot].busy = 1'b0;
+        if (lookup.forced) forced_misses++;
+        else plain_misses++;
+      end
+
+      busy = 0;
+      foreach (lookups[core, slot]) begin
+        if (!lookups[core][slot].busy) continue;
+        busy++;
+        if (now - lookups[core][slot].since > COLLECT_BOUND) begin
+          fail($sformatf("core %0d slot %0d: no answer in %0d cycles", core, slot, COLLECT_BOUND));
+          lookups[core][slot].busy = 1'b0;
+        end
+      end
+      @(negedge clk);
+      if (now >= COLLECT_CYCLES && busy == 0) break;
+    end
+
+    collect_accept = '0;
+    bank_valid = '0;
+    huge_valid = '0;
+    miss_ready = '0;
+    if (busy != 0) fail($sformatf("%0d lookups still held after the drain", busy));
+    $display("forced misses %0d, other misses %0d, hits %0d", forced_misses, plain_misses, hits);
+    if (forced_misses < 1000 || plain_misses < 1000 || hits < 1000) begin
+      fail("too few forced misses, other misses or hits");
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycles = 0;
@@ -266,6 +507,13 @@ module tb_l2;
     fill = '0;
     kill = '0;
     va_probe = '0;
+    collect_accept = '0;
+    collect_info = '0;
+    bank_valid = '0;
+    bank_result = '0;
+    huge_valid = '0;
+    huge_result = '0;
+    miss_ready = '0;
 
     tb_unit_pkg::read_test_args("huge_victim", test_name, seed);
     void'($urandom(seed));
@@ -277,6 +525,7 @@ module tb_l2;
 
     case (test_name)
       "huge_victim": run_huge_victim();
+      "collect_force": run_collect_force();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

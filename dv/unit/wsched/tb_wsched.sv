@@ -59,6 +59,15 @@ module tb_wsched;
     int min_start_join;
     int min_need_walks;
     int min_need_changes;
+    int force_per_mille;
+    int busy_key_per_mille;
+    int min_forced;
+    int min_forced_beside_walker;
+    int min_forced_on_pending;
+    int min_forced_after_forced;
+    int min_forced_after_leader;
+    int min_forced_past_walker_lane;
+    int min_forced_needs;
   } knobs_t;
 
   typedef struct {
@@ -114,6 +123,7 @@ module tb_wsched;
   string test_name;
   longint unsigned rng_state;
   longint unsigned need_rng_state;
+  longint unsigned force_rng_state;
   int cycle;
   int since_reset;
   int reset_left;
@@ -139,6 +149,7 @@ module tb_wsched;
   int walker_serial[NUM_WALKERS];
   logic [CTX_IDX_W-1:0] walker_ctx[NUM_WALKERS];
   logic [VPN_W-1:0] walker_vpn[NUM_WALKERS];
+  logic [VMID_IDX_W-1:0] walker_vmid[NUM_WALKERS];
   bit done_held;
   int done_walker;
   int walker_start_cycle[NUM_WALKERS];
@@ -154,6 +165,8 @@ module tb_wsched;
   logic [VPN_W-1:0] slot_vpn[NUM_SLOTS];
   int slot_since[NUM_SLOTS];
   int slot_tokens[NUM_SLOTS][$];
+  bit slot_forced[NUM_SLOTS];
+  int slot_first_serial[NUM_SLOTS];
   bit start_was_stalled;
   walk_start_t stalled_start;
   int start_wait;
@@ -184,6 +197,13 @@ module tb_wsched;
   int count_need_open;
   int count_need_walks;
   int count_need_changes;
+  int count_forced;
+  int count_forced_beside_walker;
+  int count_forced_on_pending;
+  int count_forced_after_forced;
+  int count_forced_after_leader;
+  int count_forced_past_walker_lane;
+  int count_forced_needs;
 
   // random numbers
   function automatic int unsigned random_below(int unsigned limit);
@@ -200,6 +220,14 @@ module tb_wsched;
     need_rng_state ^= need_rng_state >> 7;
     need_rng_state ^= need_rng_state << 17;
     return limit == 0 ? 0 : int'(need_rng_state % longint'(limit));
+  endfunction
+
+  // force flags and busy keys draw from a third generator, for the same reason
+  function automatic int unsigned force_below(int unsigned limit);
+    force_rng_state ^= force_rng_state << 13;
+    force_rng_state ^= force_rng_state >> 7;
+    force_rng_state ^= force_rng_state << 17;
+    return limit == 0 ? 0 : int'(force_rng_state % longint'(limit));
   endfunction
 
   // mostly one class, so that the union of merged slots shows which ones were taken
@@ -258,7 +286,16 @@ module tb_wsched;
         need_change_per_mille: 300,
         min_start_join: 0,
         min_need_walks: 100,
-        min_need_changes: 100
+        min_need_changes: 100,
+        force_per_mille: 0,
+        busy_key_per_mille: 0,
+        min_forced: 0,
+        min_forced_beside_walker: 0,
+        min_forced_on_pending: 0,
+        min_forced_after_forced: 0,
+        min_forced_after_leader: 0,
+        min_forced_past_walker_lane: 0,
+        min_forced_needs: 0
     };
 
     case (test_name)
@@ -316,6 +353,23 @@ module tb_wsched;
         knobs.min_start_join = 50;
         knobs.min_walker_attach = 500;
         knobs.min_need_changes = 50000;
+      end
+      "forced_misses": begin
+        knobs.ctx_count = 2;
+        knobs.vpn_count = 3;
+        knobs.miss_per_mille = 450;
+        knobs.burst_per_mille = 250;
+        knobs.start_ready_per_mille = 400;
+        knobs.latency_max = 60;
+        knobs.force_per_mille = 450;
+        knobs.busy_key_per_mille = 400;
+        knobs.min_forced = 2000;
+        knobs.min_forced_beside_walker = 300;
+        knobs.min_forced_on_pending = 300;
+        knobs.min_forced_after_forced = 50;
+        knobs.min_forced_after_leader = 20;
+        knobs.min_forced_past_walker_lane = 20;
+        knobs.min_forced_needs = 5000;
       end
       "reset_traffic": begin
         knobs.ctx_count = 3;
@@ -449,6 +503,10 @@ module tb_wsched;
     return free_slots[random_below(free_slots.size())];
   endfunction
 
+  function automatic bit draw_force();
+    return knobs.force_per_mille > 0 && force_below(1000) < knobs.force_per_mille;
+  endfunction
+
   function automatic void load_lane(int lane, int slot, int ctx_key, int vpn_key);
     lane_busy[lane] = 1'b1;
     slot_state[slot] = SLOT_LANE;
@@ -457,8 +515,25 @@ module tb_wsched;
         slot: SLOT_W'(slot % L1_SLOTS),
         vpn: vpn_table[vpn_key],
         vmid_idx: vmid_table[ctx_key],
-        ctx_idx: ctx_table[ctx_key]
+        ctx_idx: ctx_table[ctx_key],
+        force_walk: draw_force()
     };
+
+    // the key of a running walk, to meet it with forced and unforced misses
+    if (knobs.busy_key_per_mille > 0 && force_below(1000) < knobs.busy_key_per_mille) begin
+      int busy[$];
+
+      for (int walker = 0; walker < NUM_WALKERS; walker++) begin
+        if (walker_state[walker] inside {WALKER_BUSY, WALKER_FINISHED}) busy.push_back(walker);
+      end
+      if (busy.size() > 0) begin
+        int walker = busy[force_below(busy.size())];
+
+        lane_miss[lane].ctx_idx = walker_ctx[walker];
+        lane_miss[lane].vpn = walker_vpn[walker];
+        lane_miss[lane].vmid_idx = walker_vmid[walker];
+      end
+    end
   endfunction
 
   function automatic void generate_lanes();
@@ -484,6 +559,11 @@ module tb_wsched;
         slot = take_slot();
         if (slot >= 0) begin
           load_lane(lane, slot, ctx_key, vpn_key);
+          if (lane > 0 && lane_busy[0]) begin
+            lane_miss[lane].ctx_idx  = lane_miss[0].ctx_idx;
+            lane_miss[lane].vpn      = lane_miss[0].vpn;
+            lane_miss[lane].vmid_idx = lane_miss[0].vmid_idx;
+          end
         end
       end
       return;
@@ -602,17 +682,40 @@ module tb_wsched;
       order[place] = (first_lane + place) % MISS_LANES;
     end
 
-    // what each miss joins, from the state at the start of the cycle
+    // What each miss joins, from the state at the start of the cycle. A forced miss joins no
+    // walker, so it takes the pending entry of its key, the new entry of a lower lane of its key
+    // or a new one. A lower unforced lane of its key leads a new entry only when no walker
+    // takes it, otherwise the lowest lower forced lane of the key leads.
     for (int lane = 0; lane < MISS_LANES; lane++) begin
-      existing[lane] = key_in_queue(lane_miss[lane]);
+      bit forced;
+      bit on_walker;
+
+      forced = lane_miss[lane].force_walk;
+      on_walker = 1'b0;
       for (int walker = 0; walker < NUM_WALKERS; walker++) begin
-        if (walker_open(walker) && walker_holds(walker, lane_miss[lane])) existing[lane] = 1'b1;
+        if (walker_open(walker) && walker_holds(walker, lane_miss[lane])) on_walker = 1'b1;
       end
+      existing[lane] = key_in_queue(lane_miss[lane]) || (on_walker && !forced);
       peer[lane] = -1;
       for (int lower = lane - 1; lower >= 0; lower--) begin
-        if (lane_busy[lower] && same_key(lane_miss[lower], lane_miss[lane])) peer[lane] = lower;
+        if (!lane_busy[lower] || !same_key(lane_miss[lower], lane_miss[lane])) continue;
+        if (!forced || lane_miss[lower].force_walk || !on_walker) peer[lane] = lower;
       end
       leader[lane] = lane_busy[lane] && !existing[lane] && peer[lane] < 0;
+
+      // collisions of forced misses
+      if (lane_busy[lane] && forced && miss_ready[lane]) begin
+        count_forced++;
+        if (on_walker) count_forced_beside_walker++;
+        if (key_in_queue(lane_miss[lane])) count_forced_on_pending++;
+        for (int lower = 0; lower < lane; lower++) begin
+          if (!lane_busy[lower] || !same_key(lane_miss[lower], lane_miss[lane])) continue;
+          if (lane_miss[lower].force_walk) count_forced_after_forced++;
+          else if (on_walker) count_forced_past_walker_lane++;
+          else if (!key_in_queue(lane_miss[lane])) count_forced_after_leader++;
+          break;
+        end
+      end
     end
 
     // the n-th valid lane in the rotating order may take the n-th free entry,
@@ -692,12 +795,14 @@ module tb_wsched;
       slot_vpn[slot] = lane_miss[lane].vpn;
       slot_since[slot] = cycle;
       slot_tokens[slot].delete();
+      slot_forced[slot] = lane_miss[lane].force_walk;
+      slot_first_serial[slot] = next_serial;
       poisoned_holder = 1'b0;
 
       for (int walker = 0; walker < NUM_WALKERS; walker++) begin
         if (!walker_holds(walker, lane_miss[lane])) continue;
         if (walker_open(walker)) begin
-          slot_tokens[slot].push_back(walker_serial[walker]);
+          if (!lane_miss[lane].force_walk) slot_tokens[slot].push_back(walker_serial[walker]);
         end else if (done_valid && done_ready && walker == done_walker) begin
           count_done_key++;
         end else if (walker_state[walker] inside {WALKER_BUSY, WALKER_FINISHED}) begin
@@ -747,6 +852,27 @@ module tb_wsched;
       end
 
       busy = walker_state[walker] inside {WALKER_BUSY, WALKER_FINISHED};
+
+      // a forced slot's class shows from the second cycle of its walk
+      if (busy && cycle >= walker_start_cycle[walker] + 2) begin
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          if (slot_state[slot] != SLOT_WAIT || !slot_forced[slot]) continue;
+          if (slot_tokens[slot].size() != 1 || slot_tokens[slot][0] != walker_serial[walker])
+            continue;
+          count_forced_needs++;
+          if ((need_last[slot] & ~walker_need[walker]) != '0) begin
+            fail($sformatf(
+                 "walker %0d need %03h lacks %03h of forced slot %0d, walk started in cycle %0d",
+                 walker,
+                 walker_need[walker],
+                 need_last[slot],
+                 slot,
+                 walker_start_cycle[walker]
+                 ));
+          end
+        end
+      end
+
       if (busy) begin
         count_need_checks++;
         if (need_least[walker] != need_most[walker]) count_need_open++;
@@ -871,6 +997,7 @@ module tb_wsched;
     walker_serial[start.walker] = serial;
     walker_ctx[start.walker] = head.ctx_idx;
     walker_vpn[start.walker] = head.vpn;
+    walker_vmid[start.walker] = head.vmid_idx;
     serial_result[serial] = '0;
     serial_result[serial].fault_gpa = PA_W'(serial);
     serial_result[serial].gppn = PPN_W'(head.vpn);
@@ -919,6 +1046,14 @@ module tb_wsched;
           fail($sformatf("slot %0d broadcast but not outstanding", slot));
         end else if (!has_token(slot, serial)) begin
           fail($sformatf("slot %0d broadcast by a walk it was never attached to", slot));
+        end
+        if (slot_state[slot] == SLOT_WAIT && slot_forced[slot] && serial < slot_first_serial[slot])
+        begin
+          fail($sformatf(
+               "forced slot %0d answered by walker %0d, which was busy when the slot was accepted",
+               slot,
+               done_walker
+               ));
         end
         if (slot_ctx[slot] != walker_ctx[done_walker] || slot_vpn[slot] != walker_vpn[done_walker])
         begin
@@ -1029,6 +1164,8 @@ module tb_wsched;
     void'(random_below(1));
     need_rng_state = 64'hc2b2_ae3d_27d4_eb4f ^ longint'(seed);
     void'(need_below(1));
+    force_rng_state = 64'h1656_67b1_9e37_79f9 ^ longint'(seed);
+    void'(force_below(1));
     set_knobs();
     build_keys();
 
@@ -1080,6 +1217,14 @@ module tb_wsched;
     require("need changes", count_need_changes, knobs.min_need_changes);
     require("most passed", count_most_passed, knobs.min_most_passed);
     require("access out of reset", count_first_access, knobs.min_first_access);
+    require("forced misses", count_forced, knobs.min_forced);
+    require("forced beside a walker", count_forced_beside_walker, knobs.min_forced_beside_walker);
+    require("forced on pending", count_forced_on_pending, knobs.min_forced_on_pending);
+    require("forced after forced", count_forced_after_forced, knobs.min_forced_after_forced);
+    require("forced after leader", count_forced_after_leader, knobs.min_forced_after_leader);
+    require("forced past walker lane", count_forced_past_walker_lane,
+            knobs.min_forced_past_walker_lane);
+    require("forced need checks", count_forced_needs, knobs.min_forced_needs);
 
     tb_unit_pkg::finish_test(errors);
   end
