@@ -11,7 +11,10 @@ module tb_l2_req_monitor
   always @(posedge clk)
     if (rst_n)
       for (int c = 0; c < NUM_CORES; c++)
-        if (valid[c] && ready[c]) tb_pkg::tb_probe::l2_lookup(c, req[c].force_walk);
+        if (valid[c] && ready[c]) begin
+          tb_pkg::tb_probe::l2_lookup(c, req[c].force_walk);
+          tb_pkg::tb_probe::l2_request(c, int'(req[c].slot), req[c].vpn, req[c].force_walk);
+        end
 endmodule
 
 bind dkt_l1 tb_l2_req_monitor u_tb_l2_req_monitor (

@@ -194,6 +194,7 @@ package tb_pkg;
   `include "tb_walk_cache_tests.svh"
   `include "tb_perm_mix_tests.svh"
   `include "tb_restart_hold_tests.svh"
+  `include "tb_walk_again_tests.svh"
 
   function automatic tb_test create_test(string name, tb_env env);
     case (name)
@@ -435,6 +436,14 @@ package tb_pkg;
       end
       "hold_fences": begin
         tb_hold_fences_test test = new(env);
+        return test;
+      end
+      "walk_again_repeat": begin
+        tb_walk_again_repeat_test test = new(env);
+        return test;
+      end
+      "walk_again_replay": begin
+        tb_walk_again_replay_test test = new(env);
         return test;
       end
       default: return create_rules_test(name, env);

@@ -345,7 +345,7 @@ class tb_restart_hold_base extends tb_fence_base;
   endfunction
 endclass
 
-// One covering hfence.vvma meets the load slot while it walks a second time without a fence.
+// One covering hfence.vvma meets the load slot while its forced walk for the G-stage fault runs.
 class tb_hold_one_fence_test extends tb_restart_hold_base;
   localparam int DIRECTED_LATENCY = 22;
   localparam int DIRECTED_LOAD = 38;
@@ -437,7 +437,7 @@ class tb_hold_one_fence_test extends tb_restart_hold_base;
       store_to_leaf = run.store_read - run.store.accept_cycle;
     if (run.directed) run.load_read = load_read(run);
     run.lookups = tb_probe::l2_lookups[LOAD_CORE] - lookups_base;
-    run.reached = run.open_at_fence && run.forced_at_fence >= 2 &&
+    run.reached = run.open_at_fence && run.forced_at_fence >= 1 &&
         run.lookups > run.lookups_at_fence;
     hold_over(run, run.start, env.cycle);
     check_answers(run);
@@ -502,7 +502,7 @@ class tb_hold_one_fence_test extends tb_restart_hold_base;
     tb_log::measure("hold_one_fence_probe_wait_max", $sformatf("%0d", probe_wait_max));
     if (reached < MIN_REACHED)
       tb_log::error($sformatf(
-                    "test setup: no case of %0d had a load slot with two forced walks met by the fence",
+                    "test setup: no case of %0d had a load slot with a forced walk met by the fence",
                     cases.size()
                     ));
   endtask
@@ -513,8 +513,7 @@ class tb_hold_fences_test extends tb_restart_hold_base;
   localparam int STREAM_LIMIT = 12;
   localparam int FALL_LIMIT = 4;
 
-  // The load joins the store's walk about when the VS leaf returns, too late for its class to
-  // count, so its slot walks again after the store's fault.
+  // the load is taken about when the store's VS leaf returns
   localparam int LOAD_BEFORE_DATA = 12;
 
   int latencies[3];

@@ -286,6 +286,27 @@ class tb_probe;
     if (force_walk) forced_walks[core]++;
   endfunction
 
+  // lookups with their slot and page, queued only while a test drains them
+  typedef struct packed {
+    logic [31:0] core;
+    logic [31:0] slot;
+    logic [VPN_W-1:0] vpn;
+    logic force_walk;
+  } l2_request_t;
+
+  static bit keep_requests = 1'b0;
+  static l2_request_t requests[$];
+
+  static function void l2_request(int core, int slot, logic [VPN_W-1:0] vpn, logic force_walk);
+    l2_request_t request;
+    if (!keep_requests) return;
+    request.core = core;
+    request.slot = slot;
+    request.vpn = vpn;
+    request.force_walk = force_walk;
+    requests.push_back(request);
+  endfunction
+
   static function void sweep(longint cycles);
     sweeps++;
     if (cycles > sweep_max) sweep_max = cycles;

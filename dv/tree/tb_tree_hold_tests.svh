@@ -69,9 +69,9 @@ class tb_forced_walk_case;
   endfunction
 endclass
 
-// A store ends its walk at a VS leaf that denies it, and a load that joined that walk late with a
-// forced walk for its G-stage fault walks again. One hfence.vvma of the page then meets the load,
-// and with that one fence the leaf instance must not raise the restart hold.
+// A store ends its walk at a VS leaf that denies it while a load makes a forced walk for its
+// G-stage fault. One hfence.vvma of the page then meets the load, and with that one fence the
+// leaf instance must not raise the restart hold.
 class tb_hold_forced_walk_test extends tb_tree_test;
   localparam int CHILD = 2;
   localparam int FETCH_CORE = 0;
@@ -485,14 +485,12 @@ class tb_hold_forced_walk_test extends tb_tree_test;
     return best;
   endfunction
 
-  // The load reached the state when it was handshaken before the store's answer, read the leaf
-  // again after that answer at another time than its own walk would, before the fence took
-  // effect, and was still open when it did.
-  function bit reached(tb_forced_walk_case one, int own_delay);
+  // The load reached the state when it was handshaken before the store's answer, its forced walk
+  // read the leaf before the fence took effect, and it was still open when the fence did.
+  function bit reached(tb_forced_walk_case one);
     longint effect = one.fence_taken + 2;
-    if (one.fence_taken < 0 || one.again < 0 || one.store_answer < 0 || own_delay < 0) return 1'b0;
-    return one.load_taken < one.store_answer && one.again - one.load_taken != longint'(own_delay) &&
-        one.again <= effect && one.load_answer > effect;
+    if (one.fence_taken < 0 || one.again < 0 || one.store_answer < 0) return 1'b0;
+    return one.load_taken < one.store_answer && one.again <= effect && one.load_answer > effect;
   endfunction
 
   // a sweep point not drawn before
@@ -510,6 +508,7 @@ class tb_hold_forced_walk_test extends tb_tree_test;
     tb_forced_walk_case one;
     bit drawn[int];
     int own_delay;
+    int off_delay_cases = 0;
     string listed = "";
     tree.set_rates(100, 100);
 
@@ -531,17 +530,22 @@ class tb_hold_forced_walk_test extends tb_tree_test;
         $sformatf(
         "own forced walk of a load reads the leaf %0d cycles after its handshake", own_delay));
     if (own_delay < 0) tb_log::error("cover: no load walked on its own to time its read");
-    foreach (cases_run[k])
-      if (reached(cases_run[k], own_delay)) begin
+    foreach (cases_run[k]) begin
+      if (reached(cases_run[k])) begin
         state_cases++;
         listed = {listed, listed == "" ? "" : ", ", cases_run[k].name};
       end
-    tb_log::info({"second forced walk met by the fence in: ", listed});
-    if (!reached(filed, own_delay))
-      tb_log::error("cover: the filed case did not reach a second forced walk met by the fence");
+      if (cases_run[k].again >= 0 &&
+          cases_run[k].again - cases_run[k].load_taken != longint'(own_delay))
+        off_delay_cases++;
+    end
+    tb_log::info({"forced walk met by the fence in: ", listed});
+    if (!reached(filed))
+      tb_log::error("cover: the filed case did not reach a forced walk met by the fence");
 
     tb_log::measure("hold_forced_walk_cases", $sformatf("%0d", cases_run.size()));
     tb_log::measure("hold_forced_walk_state_cases", $sformatf("%0d", state_cases));
+    tb_log::measure("hold_forced_walk_leaf_read_off_own_time", $sformatf("%0d", off_delay_cases));
     tb_log::measure("hold_forced_walk_hold_cases", $sformatf("%0d", hold_cases));
     tb_log::measure("hold_forced_walk_root_fences", $sformatf("%0d", root_fences));
     tb_log::measure("hold_forced_walk_root_wait_max", $sformatf("%0d", root_wait_max));
