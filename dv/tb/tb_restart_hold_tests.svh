@@ -542,7 +542,7 @@ class tb_hold_fences_test extends tb_restart_hold_base;
       cases.push_back(run);
       run = case_page(
           $sformatf(
-              "load walking again under a fence stream, memory %0d", latencies[l]
+              "load with a forced walk under a fence stream, memory %0d", latencies[l]
           ),
           VS_LEAF,
           G_LEAF

@@ -3,7 +3,6 @@ class tb_again_track;
   tb_item item;
   int lookups;
   int forced;
-  int first_slot;
   bit first_forced;
   string forced_at;
 
@@ -11,7 +10,6 @@ class tb_again_track;
     item = tracked;
     lookups = 0;
     forced = 0;
-    first_slot = -1;
     first_forced = 1'b0;
     forced_at = "";
   endfunction
@@ -20,7 +18,7 @@ endclass
 // one page of the race, with the timing of its load and stores
 class tb_again_round;
   string name;
-  bit reported;
+  bit fixed;
   longint unsigned va;
   longint unsigned leaf;
   int latency;
@@ -38,7 +36,7 @@ class tb_again_round;
 
   function new(string label);
     name = label;
-    reported = 1'b0;
+    fixed = 1'b0;
     fetch = null;
     load = null;
     load_track = null;
@@ -63,9 +61,9 @@ class tb_walk_again_base extends tb_fence_base;
   localparam int BACKGROUND_DEPTH = 8;
   localparam int MAX_FORCED = 1;
 
-  // the reported timing: memory answers in 5 cycles, the stores are handed over 12 cycles after
-  // the load and sent again 0 to 4 cycles after each fault
-  localparam int REPORTED_LATENCY = 5;
+  // the fixed timing: memory answers in 5 cycles, the stores are handed over 12 cycles after
+  // the load and offered again 1 to 5 cycles after each fault
+  localparam int FIXED_LATENCY = 5;
   localparam int STORE_LEAD = 12;
   localparam int DELAY_HIGH = 4;
   localparam int SHIFT_HIGH = 40;
@@ -208,10 +206,7 @@ class tb_walk_again_base extends tb_fence_base;
           if (item.accept_cycle < 0 || item.answered) continue;
           if (VPN_W'(item.req.rs1 >> 12) != request.vpn) continue;
           owners++;
-          if (track.lookups == 0) begin
-            track.first_slot   = int'(request.slot);
-            track.first_forced = request.force_walk;
-          end
+          if (track.lookups == 0) track.first_forced = request.force_walk;
           track.lookups++;
           if (!request.force_walk) continue;
           track.forced++;
@@ -306,7 +301,7 @@ class tb_walk_again_base extends tb_fence_base;
   // every warm page translated once, so that the walk caches hold the paths to the leaf tables
   task warm();
     int core = 0;
-    quiet_memory(REPORTED_LATENCY);
+    quiet_memory(FIXED_LATENCY);
     foreach (warm_pages[i]) begin
       tb_item item;
       do core = (core + 1) % NUM_CORES; while (!background_core(core));
@@ -330,7 +325,7 @@ class tb_walk_again_base extends tb_fence_base;
     while (!env.hung) begin
       settle();
       if (!answered_now(core, item)) continue;
-      if (run.load.answered || run.stores >= STORE_LIMIT) break;
+      if ((run.load != null && run.load.answered) || run.stores >= STORE_LIMIT) break;
       item = issue(
           core,
           store_of(
@@ -402,8 +397,8 @@ class tb_walk_again_base extends tb_fence_base;
     );
   endfunction
 
-  // figures of one phase
-  function void summarize(string prefix, bit reported);
+  // figures of one phase, returning its loads that made a forced lookup
+  function int summarize(string prefix, bit fixed);
     int loads = 0;
     int again = 0;
     int twice = 0;
@@ -416,7 +411,7 @@ class tb_walk_again_base extends tb_fence_base;
     foreach (rounds[i]) begin
       tb_again_round run = rounds[i];
       int forced;
-      if (run.reported != reported || run.load == null || !run.load.answered) continue;
+      if (run.fixed != fixed || run.load == null || !run.load.answered) continue;
       forced = run.load_track == null ? 0 : run.load_track.forced;
       loads++;
       forced_sum += longint'(forced);
@@ -438,6 +433,7 @@ class tb_walk_again_base extends tb_fence_base;
     tb_log::measure({prefix, "_load_latency_max"}, $sformatf("%0d", latency_max));
     tb_log::measure({prefix, "_stores"}, $sformatf("%0d", store_sum));
     tb_log::measure({prefix, "_rounds_with_two_leaf_reads"}, $sformatf("%0d", shared_leaf));
+    return again;
   endfunction
 
   function void report_rounds();
@@ -448,7 +444,7 @@ class tb_walk_again_base extends tb_fence_base;
     end
   endfunction
 
-  function void check_totals(string prefix);
+  function void report_totals(string prefix);
     tb_log::measure({prefix, "_forced_lookups_all"}, $sformatf("%0d", forced_total));
     tb_log::measure({prefix, "_translations_over_limit"}, $sformatf("%0d", over_limit));
     if (forced_shared != 0)
@@ -458,13 +454,13 @@ class tb_walk_again_base extends tb_fence_base;
                    ));
   endfunction
 
-  function tb_again_round make_round(string label, longint unsigned va, bit reported);
+  function tb_again_round make_round(string label, longint unsigned va, bit fixed);
     tb_again_round run = new(label);
     run.va = va;
     run.leaf = leaf_addr(vs, va);
-    run.reported = reported;
-    if (reported) begin
-      run.latency = REPORTED_LATENCY;
+    run.fixed = fixed;
+    if (fixed) begin
+      run.latency = FIXED_LATENCY;
       run.shift = 0;
       run.delay_low = 0;
       run.delay_high = DELAY_HIGH;
@@ -481,17 +477,17 @@ endclass
 // Each round loads a fresh even page on core 2 while cores 1 and 3 store to it. The load walks,
 // and when it joins a store walk too late for its class to be counted it walks again, at most once.
 class tb_walk_again_repeat_test extends tb_walk_again_base;
-  int reported_rounds;
+  int fixed_rounds;
   int sweep_rounds;
 
   function new(tb_env test_env);
     super.new(test_env);
-    reported_rounds = 128;
+    fixed_rounds = 128;
     sweep_rounds = 128;
   endfunction
 
   virtual function void configure();
-    void'($value$plusargs("reported=%d", reported_rounds));
+    void'($value$plusargs("fixed=%d", fixed_rounds));
     void'($value$plusargs("sweep=%d", sweep_rounds));
   endfunction
 
@@ -503,21 +499,21 @@ class tb_walk_again_repeat_test extends tb_walk_again_base;
     for (int offset = 0; offset < REGION_PAGES; offset += 2)
     pages.push_back(region + (longint'(offset) << 12));
     shuffle(pages);
-    if (reported_rounds + sweep_rounds > pages.size())
+    if (fixed_rounds + sweep_rounds > pages.size())
       tb_log::error($sformatf(
                     "test setup: %0d rounds asked for, the region has %0d even pages",
-                    reported_rounds + sweep_rounds,
+                    fixed_rounds + sweep_rounds,
                     pages.size()
                     ));
     foreach (pages[i]) begin
-      bit reported = i < reported_rounds;
-      if (i >= reported_rounds + sweep_rounds) break;
+      bit fixed = i < fixed_rounds;
+      if (i >= fixed_rounds + sweep_rounds) break;
       rounds.push_back(make_round(
                        $sformatf(
-                           "%s round %0d page %h", reported ? "reported" : "sweep", i, pages[i]
+                           "%s round %0d page %h", fixed ? "fixed" : "sweep", i, pages[i]
                        ),
                        pages[i],
-                       reported
+                       fixed
                        ));
     end
     tb_log::info($sformatf(
@@ -525,6 +521,8 @@ class tb_walk_again_repeat_test extends tb_walk_again_base;
   endfunction
 
   virtual task body();
+    int fixed_again;
+    int sweep_again;
     env.log_reads = 1'b1;
     warm();
     start_traffic();
@@ -536,11 +534,15 @@ class tb_walk_again_repeat_test extends tb_walk_again_base;
     stop_traffic("walk_again_repeat traffic");
 
     report_rounds();
-    summarize("walk_again_repeat_reported", 1'b1);
-    summarize("walk_again_repeat_sweep", 1'b0);
-    check_totals("walk_again_repeat");
-    if (forced_total == 0)
-      tb_log::error("test setup: no load walked again, so no load joined a store walk late");
+    fixed_again = summarize("walk_again_repeat_fixed", 1'b1);
+    sweep_again = summarize("walk_again_repeat_sweep", 1'b0);
+    report_totals("walk_again_repeat");
+    if (fixed_again == 0 || sweep_again == 0)
+      tb_log::error($sformatf(
+                    "test setup: %0d loads of the fixed rounds and %0d of the drawn ones walked again, so a set of rounds never joined a store walk late",
+                    fixed_again,
+                    sweep_again
+                    ));
   endtask
 endclass
 
@@ -555,18 +557,18 @@ class tb_walk_again_replay_test extends tb_walk_again_base;
   localparam int EVICT_SETTLE = 40;
   localparam int FEED_LEAD = 24;
 
-  int reported_rounds;
+  int fixed_rounds;
   int sweep_rounds;
   longint unsigned conflicts[$];
 
   function new(tb_env test_env);
     super.new(test_env);
-    reported_rounds = 64;
+    fixed_rounds = 64;
     sweep_rounds = 64;
   endfunction
 
   virtual function void configure();
-    void'($value$plusargs("reported=%d", reported_rounds));
+    void'($value$plusargs("fixed=%d", fixed_rounds));
     void'($value$plusargs("sweep=%d", sweep_rounds));
   endfunction
 
@@ -617,21 +619,21 @@ class tb_walk_again_replay_test extends tb_walk_again_base;
     for (int offset = 0; offset < REGION_PAGES; offset += 2)
     if ((offset & 16) == 0) pages.push_back(region + (longint'(offset) << 12));
     shuffle(pages);
-    if (reported_rounds + sweep_rounds > pages.size())
+    if (fixed_rounds + sweep_rounds > pages.size())
       tb_log::error($sformatf(
                     "test setup: %0d rounds asked for, the region has %0d L2 sets of even pages",
-                    reported_rounds + sweep_rounds,
+                    fixed_rounds + sweep_rounds,
                     pages.size()
                     ));
     foreach (pages[i]) begin
-      bit reported = i < reported_rounds;
-      if (i >= reported_rounds + sweep_rounds) break;
+      bit fixed = i < fixed_rounds;
+      if (i >= fixed_rounds + sweep_rounds) break;
       rounds.push_back(make_round(
                        $sformatf(
-                           "%s round %0d page %h", reported ? "reported" : "sweep", i, pages[i]
+                           "%s round %0d page %h", fixed ? "fixed" : "sweep", i, pages[i]
                        ),
                        pages[i],
-                       reported
+                       fixed
                        ));
     end
     tb_log::info(
@@ -644,7 +646,7 @@ class tb_walk_again_replay_test extends tb_walk_again_base;
     longint unsigned pages[$];
     tb_item evictions[$];
     int core = 3;
-    quiet_memory(REPORTED_LATENCY);
+    quiet_memory(FIXED_LATENCY);
     feed_paused[LOAD_CORE] = 1'b1;
     run.fetch = issue(
         LOAD_CORE,
@@ -693,11 +695,11 @@ class tb_walk_again_replay_test extends tb_walk_again_base;
     stop_traffic("walk_again_replay traffic");
 
     report_rounds();
-    summarize("walk_again_replay_reported", 1'b1);
-    summarize("walk_again_replay_sweep", 1'b0);
+    void'(summarize("walk_again_replay_fixed", 1'b1));
+    void'(summarize("walk_again_replay_sweep", 1'b0));
     tb_log::measure("walk_again_replay_rounds_replayed", $sformatf("%0d", replayed));
     tb_log::measure("walk_again_replay_rounds_with_store_walk", $sformatf("%0d", store_walked));
-    check_totals("walk_again_replay");
+    report_totals("walk_again_replay");
     if (replayed == 0)
       tb_log::error("test setup: no load of the race hit in the L1 and replayed in the G stage");
     if (store_walked == 0)
