@@ -135,13 +135,19 @@ L2 lookup (dkt_l1 to dkt_l2)
    answers a hit with a ``resp_valid`` pulse to that slice carrying the slot,
    the entry and the epochs it was checked against, at most one per slice per
    cycle. A lookup that misses is not answered to the slice and leaves the L2
-   on a miss lane. ``force_walk`` skips the banks and goes straight to a miss
-   lane (G-stage permission replay). Its cycles at zero contention are given
-   under Lookup pipeline.
+   on a miss lane. A lookup with ``force_walk`` (a G-stage permission replay
+   or a walk again) skips the banks and goes straight to a miss lane with the
+   bit set. Its cycles at zero contention are given under Lookup pipeline.
 
 Misses (dkt_l2 to dkt_wsched)
    Four lanes, each a handshake. A lane whose miss is not taken keeps it and
-   retries.
+   retries. dkt_wsched_merge attaches a miss to a busy walker of its page and
+   context, or else to a pending entry of that key, or else to the entry that
+   a lower lane of that key allocates in the same cycle, and otherwise
+   allocates an entry. A miss with ``force_walk`` is never attached to a busy
+   walker, and among the lanes of one cycle it follows only a forced lane, so
+   it joins a pending entry or allocates one. A miss without ``force_walk``
+   may follow a forced lane.
 
 Walker allocation (dkt_wsched to dkt_walk)
    ``start`` names a walker that ``walker_free`` shows free. dkt_walk reads
@@ -413,6 +419,14 @@ leaf's permissions and answers the page fault. A slot whose own check passes,
 because it joined within about four cycles of the leaf's event or after it,
 walks again with ``force_walk``. No fence caused that lookup, so
 dkt_sdn_relookup does not count it.
+
+A forced miss, of a walk again or of a G-stage replay, joins only a pending
+entry (see Misses), because attached late to a running walk it could see that
+walk end at the leaf again while its own check passes. The walker that takes
+a pending entry counts the class of every miss in it from its start, long
+before the VS leaf, so the walk continues past the leaf whenever the forced
+slot's check passes. Without fences a slot therefore makes at most two walks,
+its first (none when it hits in the L1 or the L2) and one forced walk.
 
 Walk restart
 ------------

@@ -500,8 +500,15 @@ Response bound
           (467 + 84 + 6 x (D + W + 2,416) + W + 1).
       * - Miss slot L
         - 5,916 x M + 136,314
-        - A slot can need a second, forced walk without any fence, and its
-          response can wait for 9 others at the port (2 P + 12).
+        - Without a fence a slot makes its first walk, or hits in the L1 or
+          the L2, and then at most one forced walk (a G-stage replay of a
+          hit, or a walk again after its first walk ended at the VS leaf). A
+          forced miss joins no walk that has begun, only a pending miss of
+          its page and context or a new one, so it waits in the miss path
+          like a first miss, and its walker counts its VS permission class
+          from the start. That walk continues past the VS leaf whenever the
+          slot's own check passes there, so the slot does not walk again. Its
+          response can then wait for 9 others at the port (2 P + 12).
       * - F
         - 6,341 x M + 144,079
         - A fence restarts a walk (D), which then takes a whole attempt (W),

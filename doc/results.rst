@@ -11,9 +11,8 @@ Synthesis
 submodule alone, and times the netlist at 2.6 ns and the slow corner before
 placement. Only data pins are timed, because the reset still fans out
 unbuffered. ``scripts/synth_report`` prints the figures from the flow's
-reports. The last run, on commit 3c15285, whose RTL differs from that of
-the README's commit only in a comment, took 59 minutes on two CPUs beside
-layouts and testbench runs. Its memory was not measured. An earlier run of older RTL peaked at
+reports. The last run, on commit 989a334, whose RTL is that of the README's
+commit, took about 80 minutes on two CPUs beside layouts and testbench runs. Its memory was not measured. An earlier run of older RTL peaked at
 3.4 GB, and 4.7 GB in its timing step.
 
 Worst slack is given by the unit of the endpoint, among the 20,000 worst
@@ -31,64 +30,68 @@ endpoints of the block.
      - 681,401
      - 87,989.8
      - 0
-     - +370.5 ps
+     - +334.8 ps
    * - dkt_l2
-     - 458,441
-     - 73,601.1
+     - 460,075
+     - 73,801.7
      - 64
-     - above +616.9 ps
+     - above +630.0 ps
    * - dkt_ctx
      - 239,342
      - 29,961.0
      - 0
-     - above +616.9 ps
+     - above +630.0 ps
    * - dkt_walk
      - 139,761
      - 18,769.1
      - 0
-     - above +616.9 ps
+     - above +630.0 ps
    * - dkt_vswc
      - 115,995
      - 13,613.1
      - 0
-     - above +616.9 ps
+     - above +630.0 ps
    * - dkt_gtlb
      - 60,842
      - 10,213.4
      - 8
-     - above +616.9 ps
+     - above +630.0 ps
    * - dkt_wsched
-     - 47,023
-     - 5,415.8
+     - 47,249
+     - 5,432.9
      - 0
-     - above +616.9 ps
+     - above +630.0 ps
    * - dkt_sdn
      - 30,934
      - 4,223.0
      - 0
      - +614.4 ps
    * - dkt_sdn_relookup
-     - 1,382
-     - 186.2
+     - 1,375
+     - 184.6
      - 0
-     - above +616.9 ps
+     - above +630.0 ps
    * - dkt_scrub
      - 315
      - 41.1
      - 0
-     - above +616.9 ps
+     - above +630.0 ps
 
-The block has 1,775,436 cells and 244,013.5 um2 with its 72 macros. The
-worst endpoints are the miss slot registers of a slice (+370.5 ps), on a path
-from the result register of an L2 bank through the L2 response of the slice
-into the result write of a slot, and then the ready outputs of the core
-request ports (+371.7 ps). The port path runs from the tree
+The block has 1,777,289 cells and 244,229.6 um2 with its 72 macros. The
+worst endpoints are the response registers of the miss slots of a slice
+(+334.8 ps), and then the ready outputs of the core request ports
+(+371.7 ps). The port path runs from the tree
 straps through the fence hold and grant of dkt_sdn and the request skid of a
 slice, 618 ps between the 780 ps delays of the two ports. The straps are
 static, so this path is timed only because the SDC gives every port the same
-delay. dkt_sdn_relookup shrank from 2,030 to 1,382 cells, because it no
-longer keeps a first-lookup and a forced-walk flag per slot, and each slice
-gained a relookup flag per miss slot.
+delay. The force_walk bit of the misses grew dkt_wsched from 47,023 to
+47,249 cells and the L2 collector by one flop per miss slot.
+
+The run on commit 3c15285 had 1,775,436 cells and 244,013.5 um2, with its
+worst endpoint at +370.5 ps in the result write of the miss slots of a slice,
+on a path from the result register of an L2 bank through the L2 response of
+the slice. dkt_sdn_relookup shrank there from 2,030 to 1,382 cells, because
+it no longer keeps a first-lookup and a forced-walk flag per slot.
 
 The run on commit 9005e16 had 1,771,521 cells and 243,592.0 um2, with its
 worst endpoint at +354.5 ps in the same miss slot registers and the port path
@@ -408,7 +411,16 @@ Unit runs
 ~~~~~~~~~
 
 The README lists the last run of each unit and the commit it ran on. The
-three units whose RTL changed with the relookup bit of the L2 request,
+force_walk bit of the misses changed the netlists of dkt_wsched and
+dkt_l2_collect. dkt_l2_collect was laid out again on commit f56fcd2 (8,233 s,
+one core), beside dkt_l1_slice on the same commit (8,305 s, one core, whose
+RTL gained only an assertion and which gave the figures of its run on
+3c15285) and dkt_wsched (3,086 s, one core), and beside a full-size
+synthesis and testbench runs. The merge rule of dkt_wsched then changed once
+more, and it was laid out again on commit 989a334 (1,622 s, two cores). All
+passed with the 10 ps margin of ``syn/config.mk``.
+
+The three units whose RTL changed with the relookup bit of the L2 request,
 dkt_l1_slice, dkt_l2_front and dkt_sdn_relookup, were laid out again on
 commit 3c15285, two at a time with two cores each (2,452 s, 1,215 s and
 177 s), beside a full-size synthesis and testbench runs. dkt_l2_front does
@@ -429,13 +441,16 @@ elaborating each unit at the reduced sizes with Yosys (``read_slang`` of the
 sources of ``rtl/dkt_top.f`` with ``-DDKT_SMALL -DDKT_ASAP7_MACROS
 -DSYNTHESIS``, then ``hierarchy``, ``proc``, ``flatten``, ``opt -full``,
 ``opt_clean -purge`` and ``rename -enumerate``) on the commit of its layout
-and on commit 08c65bb, whose RTL is that of the README's commit, both
+and on commit 989a334, whose RTL is that of the README's commit, both
 flattened and with the unit's submodules kept. The written RTLIL of the two
 commits differs only in its source-line attributes. The check was run by
 hand and is not a make target. Between commits 0b1baca or 341c991 and
 3c15285 it finds dkt_l1_slice, dkt_l2_front and dkt_sdn_relookup changed,
 each by its port width and dkt_l1_slice and dkt_sdn_relookup also by their
-relookup logic.
+relookup logic. Between the earlier layout commits (3c15285, d83db02,
+cf290b0 and 341c991) and commit f56fcd2 it finds only dkt_wsched and
+dkt_l2_collect changed, by their miss ports and dkt_wsched also by its merge
+rule.
 
 The earlier runs of every unit were on commit 341c991. dkt_ctx ran alone with eight cores (4,929 s, 18.3 GB in
 detailed routing) beside testbench sweeps, and then dkt_sdn, dkt_l2_huge,

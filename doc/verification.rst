@@ -308,24 +308,61 @@ Tests
        test fails unless some burst was taken in one cycle on two cores,
        some back to back on one core, and some had a VS page fault and a
        request that passed the VS check walked together.
+   * - walk_again_repeat
+     - Sv39 over Sv39x4 with one VM and one ASID. In a 2 MiB region the even
+       4K pages have VS leaves without W, and the odd pages with VA bit 16
+       clear, which lie in another L2 bank, allow every access. The odd pages
+       are walked once to warm the walk caches. Cores 0, 2 and 4 to 7 then
+       each keep eight loads of odd pages outstanding, so that the lookups
+       of core 2 wait at the L2 front. Each round loads a fresh even page on
+       core 2 while cores 1 and 3 store to it and send the store again after
+       each page fault until the load is answered. No fence is sent. In 128
+       rounds memory answers in 5 cycles, the stores are offered 12 cycles
+       after the load and offered again 1 to 5 cycles after each fault. In 128
+       more the latency (3 to 8 cycles), the load's offer (12 cycles before
+       to 28 cycles after the stores) and one resend delay (1 to 5 cycles
+       after the fault) are drawn for each round. Every lookup with ``force_walk`` on the
+       L1-to-L2 request port is charged to each translation of its core and
+       page that is outstanding in its cycle. The test fails when a
+       translation is charged more than one of them, when a forced lookup
+       finds no translation of its page outstanding on its core, or when no
+       load of the fixed rounds, or none of the drawn ones, makes one. The counts of the two sets of rounds are printed on
+       MEASURE lines (``walk_again_repeat_fixed_*`` for the fixed timing,
+       ``walk_again_repeat_sweep_*`` for the drawn one).
+   * - walk_again_replay
+     - The region and traffic of walk_again_repeat, with even pages whose VS
+       leaf has R and X but not W and whose G leaf has X and U only, so a
+       fetch translates, a store faults at the VS leaf (cause 15) and a load
+       in the G stage (cause 21). Eight more regions, whose even pages fall
+       in the L2 bank of the race, are mapped with every right. Each round
+       fetches a fresh even page with VA bit 16 clear (one page to an L2 set)
+       on core 2, which fills its L1, and then evicts the page from the L2
+       with loads of sixteen pages of its set from cores 4 to 7. The load of
+       core 2 then hits in its L1 and replays in the G stage while cores 1
+       and 3 store to the page as in walk_again_repeat, over 64 rounds at the
+       fixed timing and 64 drawn. The checks are those of walk_again_repeat.
+       The test also fails when no load's first lookup was forced, or when
+       the VS leaf was read only once in every round, which means that no
+       store walked the page beside the load.
    * - hold_one_fence
      - Under Sv48 over Sv48x4, a VS leaf with R and X but not W and a G leaf
        of the final page with X and U only. Core 0 fetches the page cold,
        core 1 stores to it (cause 15 at the VS leaf) and core 2 loads from it
-       (cause 21 with the final gpa) while the store walks, so that the
-       load's forced walk can join the store's walk too late and walk again.
-       One hfence.vvma of the page from core 3 then meets the load. The
-       case with 22-cycle memory and the load 38 cycles after the fetch's
-       answer runs first, and then 59 cases with memory latency drawn from
-       20 to 49 and the load 0 to 35 cycles after the store's leaf read.
-       The restart hold must stay low throughout, and unrelated sfence.vma
-       offered by core 0 every 20 or so cycles until the load is answered
-       must be taken within 13 cycles. A case counts as reaching the state
-       when the load was outstanding with two forced lookups at the fence
-       and looked up again after it, and the test fails if none does.
+       (cause 21 with the final gpa) after the store's walk reads the VS
+       leaf, so that the load makes a forced walk for its G-stage fault. One
+       hfence.vvma of the page from core 3 meets that walk 11 cycles after it
+       reads the VS leaf. The case with 22-cycle memory, the load 38 cycles
+       and the fence 85 cycles after the fetch's answer runs first, and then
+       59 cases with memory latency drawn from 20 to 49 and the load 0 to 35
+       cycles after the store's leaf read. The restart hold must stay low
+       throughout, and unrelated sfence.vma offered by core 0 every 20 or so
+       cycles until the load is answered must be taken within 13 cycles. A
+       case counts as reaching the state when the load was still outstanding
+       at the fence's take-effect with its forced lookup made, and looked up
+       again after it, and the test fails if none does.
    * - hold_fences
      - The same tables at memory latencies of 20, 33 and 49 cycles, with a
-       cold load and with a load that walks a second time as above.
+       cold load and with a load that makes a forced walk as above.
        Covering fences follow one another until the load is answered. The
        hold must rise once, never before the load is taken, fall within 4
        cycles of the answer, and no core fence may be taken while it is
@@ -793,6 +830,51 @@ Answered within 8 cycles                   90,172            45.1%
 
 On that seed 329 of 6,687 table entries (4.9%) are malformed, and 4,139 of
 117,612 reads (3.5%) are answered with an error. Seed 5 translates 75.2%.
+
+Forced walks
+~~~~~~~~~~~~
+
+Without fences a translation makes at most one lookup with ``force_walk``,
+a G-stage replay of an L1 or L2 hit or a walk again after a walk that ended
+at its VS leaf. walk_again_repeat and walk_again_replay count these lookups
+on the L1-to-L2 request port (``tb_probe::l2_request``, called by
+``dv/tb/tb_l2_req_monitor.sv``). The runs below were made on seeds 1 and 2,
+each with one load a round in 128 fixed and 128 drawn rounds of
+walk_again_repeat, or 64 of each in walk_again_replay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Test and RTL
+     - Result
+     - Loads with forced lookups
+   * - walk_again_repeat, commit 674701a
+     - fail
+     - 11 translations over the limit on each seed. 8 and 9 loads of the
+       fixed rounds and 3 and 2 of the drawn ones were forced twice or more,
+       one load up to 4 times.
+   * - walk_again_replay, commit 674701a
+     - fail
+     - 23 translations over the limit on each seed. 11 and 13 loads of the
+       fixed rounds and 12 and 10 of the drawn ones were forced twice or
+       more, one load up to 3 times.
+   * - walk_again_repeat, commit f56fcd2
+     - pass
+     - 39 and 46 loads of the fixed rounds and 25 and 18 of the drawn ones
+       were forced once, none twice.
+   * - walk_again_repeat, commit 989a334
+     - pass
+     - 39 and 46 loads of the fixed rounds and 25 and 18 of the drawn ones
+       were forced once, none twice.
+   * - walk_again_replay, commit 989a334
+     - pass
+     - All 64 loads of the fixed rounds and all 64 of the drawn ones were
+       forced once, none twice.
+
+``hold_one_fence`` passes on seeds 1 and 2 on commit 989a334, where all 60
+cases reached the state on each seed. The restart hold never rose, and every
+unrelated fence was taken in the cycle it was offered.
 
 Array writes
 ------------
@@ -1558,16 +1640,25 @@ reaches for responses accepted from its answer on.
      - In leaf 2, under Sv48 over Sv48x4, a fetch of a page whose VS leaf
        lacks W and whose G leaf allows only X, then a store that ends its
        walk at the VS leaf (cause 15) and a load that fails the G stage
-       (cause 21), whose forced walk may join the store's walk too late and
-       walk again. One hfence.vvma of the page then meets the load. The
-       memory latency (20 to 49 cycles) and the load's offset from the
-       store's leaf read (0 to 35 cycles) are swept over 59 cases a seed,
-       after the case with 22 cycles and the load 38 cycles after the
-       fetch's answer. With one covering fence no hold may rise on link 1,
-       and fences of another VM offered at root core 3 meanwhile must be
-       taken within 9 cycles. Cases are counted as reaching the state when
-       the load reads the VS leaf again outside its own forced walk while
-       the fence is open.
+       (cause 21) and makes a forced walk. Each case starts with every array
+       of the VM cold, and the fetch must make the 24 reads of a cold walk.
+       One hfence.vvma of the page then meets the load, half a memory
+       latency after the load's walk reads the VS leaf. The case with
+       22-cycle memory, the store 4 cycles, the load 38 and the fence 85
+       cycles after the fetch's answer runs first. A case with the load 80
+       cycles after the store's leaf read follows, and then 59 cases a seed
+       with the memory latency (20 to 49 cycles) and the load's offset from
+       the store's leaf read (0 to 35 cycles) drawn. With one covering fence
+       no hold may rise on link 1, and fences of another VM offered at root
+       core 3 from the fence's answer until the load is answered must be
+       taken within 9 cycles. A case reaches the state when the load,
+       handshaken before the store's answer, read the VS leaf after that
+       answer and no later than the fence's take-effect, and was still open
+       then. The first case must reach it. Loads handshaken after the
+       store's answer give the time from a load's handshake to the leaf read
+       of its own forced walk (the most common of their times), and a
+       MEASURE line counts the cases whose load read the leaf at another
+       time.
    * - bcast_held
      - A core of one instance holds ready low on a covered translation
        response while another instance broadcasts a fence of each of the 16
@@ -1619,10 +1710,12 @@ the stop at 32 is reached only by ``bcast_apply_room``. ``bcast_walk_mix``
 passes on seeds 1 and 2, with 24 restart holds rising on the links during
 the broadcast streams of seed 1 and no core fence taken inside a hold span.
 
-``hold_forced_walk`` passes on seeds 1 and 2, where 13 and 6 of 61 cases
-reached the state. On the RTL of commit 72c0e6e it failed on both seeds,
-because the leaf raised the hold in 4 and 7 cases, every one of them counted
-as reaching the state, and a root fence waited up to 67 cycles.
+``hold_forced_walk`` passes on seeds 1 and 2 on commit 7380006, where 34 and
+30 of 61 cases reached the state and one load on each seed read the leaf at
+another time than its own forced walk. The leaf raised no hold, and the 965
+and 859 root fences were taken at once. On the RTL of commit 72c0e6e the test failed
+on both seeds, because the leaf raised the hold in 4 and 7 cases and a root
+fence waited up to 67 cycles.
 
 ``bcast_held`` passes on its eight lines under ``make test UNIT=dv/tree``,
 in 18 to 35 seconds each. In the three lines over an active G stage, 10 cases
@@ -1968,6 +2061,19 @@ Unit testbenches
        requires 50,000 cycles in which a walker's classes change while it
        keeps its slots. It also adds four-lane merges, misses that join an
        entry in its start cycle and misses attached to busy walkers.
+   * - dv/unit/wsched, forced_misses
+     - Forced and unforced misses on two contexts and three pages, 45% of
+       them forced and 40% on the key of a running walk, with one key on
+       every lane in a quarter of the idle cycles. The testbench places a
+       forced miss in the pending entry of its key, in the new entry of a
+       lower lane of its key or in a new entry, never with a walker, and
+       lets it follow an unforced lower lane only while no walker holds the
+       key. A forced slot must be answered by a walk that started no earlier
+       than its acceptance, and from the second cycle of that walk on the
+       walker's classes must contain the class that the slot offered in the
+       cycle before. Each seed requires at least 20 of each kind of
+       collision. The rarest, a forced miss behind an unforced lower lane
+       that leads a new entry, occurred 74 and 62 times on seeds 1 and 2.
    * - dv/unit/walk
      - Every mode and leaf size at both stages, every structural fault, AXI
        errors at random and on every G-stage read of the final
@@ -2014,14 +2120,23 @@ Unit testbenches
        kills or probes a hit in its own lookup cycle, which must answer a
        miss.
    * - dv/unit/l2
-     - The 1G array alone at the reduced sizes (``DKT_SMALL``, four entries
-       and four cores). huge_victim fills every entry, looks every page up
+     - The 1G array and the L2 collector at the reduced sizes (``DKT_SMALL``,
+       four entries and four cores). huge_victim fills every entry, looks every page up
        from one core each in every cycle of a stream of 4 to 8 cycles, and
        fills a fifth page from the third cycle of the stream on. The fifth
        page must then hit from every core, exactly three of the four old
        pages must still hit, and every answer must carry the slot of its
        lookup and, on a hit, the data filled for its page. Each seed runs
        200 rounds.
+   * - dv/unit/l2, collect_force
+     - dkt_l2_collect at the reduced sizes. About half of the lookups carry
+       ``force_walk``, and the others get their bank and 1G results in
+       random later cycles, under random backpressure on the miss lanes.
+       Every lookup must leave exactly once within 400 cycles, as a hit with
+       its payload after its last result or as a miss on the lane of its
+       core with its page, VMID index, context index and force flag. Each
+       seed runs 20,000 cycles and requires 1,000 forced misses, other
+       misses and hits.
    * - dv/unit/regs
      - Every value of the register header in ``include/``, compiled as C++
        into the testbench's DPI code, against the encodings, the flit and
@@ -2228,6 +2343,12 @@ units' copies run in every unit and top-level test.
    * - The VS permission classes of each walker equal the OR of the
        classes that its owned slots offered in the cycle before
        (WalkerNeedFromSlots)
+     - dkt_wsched, wrapper
+     - three sizes, below
+   * - An accepted forced lane is owned by a pending entry, never by a
+       walker (ForcedOwnerPending). The wrapper drives a free force bit on
+       every lane, and the cover ForcedBesideWalker reaches a forced lane
+       accepted while a walker of its key takes attachments.
      - dkt_wsched, wrapper
      - three sizes, below
    * - A request is sent only while no earlier request of its requester is
@@ -2500,7 +2621,7 @@ passing unmutated. A build error, a wall-clock time-out or a test that fails
 unmutated fails the target. A testbench's own cycle watchdog is a failure of
 the test and counts as a kill.
 
-The table holds 37 rows, all enabled. Thirty were drawn by
+The table holds 40 rows, all enabled. Thirty were drawn by
 ``scripts/draw_mutants``, which picks lines at random across the units, half
 of them in control logic, and a fault for each from a fixed list of
 operators. M30 left the table because it does not build, and M31 was drawn
@@ -2509,7 +2630,7 @@ gives the sizes of those proofs. In the ``bash .ci/run`` of commit f729345,
 ``make mutants`` killed 34 rows, proved M16 equivalent and waived M17 and
 M19.
 
-Rows M32 to M38 were placed by hand on lines that changed after the draw and
+Rows M32 to M41 were placed by hand on lines that changed after the draw and
 are not part of the drawn sample. Each plants a plausible design error and
 is killed by a unit test. The first error of each run is given below. For
 M36 and M37, where an assertion of the RTL stops the run, the first error of
@@ -2572,6 +2693,24 @@ the testbench's own checks is taken from a rerun with
      - sdn relookup, seed 15
      - The hold is high from cycle 5, after a first lookup and a forced walk
        without the relookup bit.
+   * - M39
+     - dkt_wsched_merge, walker_match
+     - A forced lane matches busy walkers of its key like any other.
+     - wsched forced_misses, seeds 1 and 2
+     - ForcedJoinsNoWalker at cycle 12 and 9. The testbench finds one
+       pending reference fewer than its model at cycle 13 and 10.
+   * - M40
+     - dkt_wsched_merge, peer_match
+     - A forced lane follows any lower lane of its key, also one that
+       attaches to a busy walker.
+     - wsched forced_misses, seeds 1 and 2
+     - FollowerLeads at cycle 18 and 9. The testbench finds one pending
+       reference fewer than its model at cycle 19 and 10.
+   * - M41
+     - dkt_l2_collect, miss_d
+     - A miss never carries ``force_walk``.
+     - l2 collect_force, seeds 1 and 2
+     - The first forced miss arrives at its lane without the flag.
 
 Run alone with ``scripts/run_mutants --only``, JOBS=2 and ccache disabled on
 a shared machine, the mutated builds of M32 to M37 took 27 s, 47 s, 52 s,

@@ -221,7 +221,8 @@ figures on `MEASURE` lines.
 | Local fence, handshake to response valid, block idle (x0 forms, hfence.gvma with an address, VA forms, broadcast forms) | within the response bound | 7, 9, 10, 8 to 11 cycles | `fence_stall` |
 | Fences answered while cores hold responses back, up to the response bound that the testbench checks in `fence_stall` and past it in `fence_stall_random`, every fence form | no answer while a covered response waits, no loss, no hang | none answered early. In `fence_stall` each was answered 4 cycles (5 for broadcast forms) after the last held response was accepted. `fence_stall_random` answered 812 and 824 fences on seeds 1 and 2, a fence waited for a covered held response 22 and 19 times, and a fence took up to 10,376 and 10,691 cycles from handshake to acceptance | `fence_stall` (seed 1), `fence_stall_random` (seeds 1, 2, 1100, 1104, 20038, 20081, 20109), figures on commit bdf2cc1 |
 | Context switches of core 0 through 162 contexts over 72 VMIDs while cores 1 to 7 fence every cycle, response latency of core 0 | within the response bound (2,101,540 cycles at M = 90 before its growth for fences, and the test checks 9,664) | 301 to 305 (291 to 296 without fences), 0.99 fences per cycle | `context_evict_stream` (seeds 1 to 4) |
-| Restart hold with one covering fence over a load that walks a second time without a fence, 60 cases a seed | never raised, other fences taken under the normal admission | never raised (7 and 12 cases reached that state), unrelated fences taken at once | `hold_one_fence` (seeds 1, 2) |
+| Restart hold with one covering fence over a load whose forced walk for a G-stage fault runs, 60 cases a seed | never raised, other fences taken under the normal admission | never raised (all 60 cases reached that state), unrelated fences taken at once | `hold_one_fence` (seeds 1, 2) |
+| Forced lookups of one translation without fences, while stores of its page from two other cores end their walks at the VS leaf and are sent again on their page faults, 256 loads a seed (128 after an L2 hit that needs a G-stage replay) | at most one | at most one (64 to 128 loads a seed made one) | `walk_again_repeat`, `walk_again_replay` (seeds 1, 2) |
 | Restart hold under covering fences one after another on one outstanding miss | raised, and low again once the miss is answered | raised once in each of 6 cases, low 1 cycle after the answer | `hold_fences` (seeds 1, 2) |
 | Random requests, 5% malformed PTEs, 1% AXI error responses | no mismatch, no hang | 200,000 requests, 73.7% translated, 1.05% of 83,930 read responses and 0.3% of PTE addresses with an error, no mismatch | `random` (seed 1) |
 | Random requests, 5% malformed PTEs, 1% of PTE addresses answering with an AXI error | no mismatch, no hang | 200,000 requests, 73.5% translated, 1.2% of PTE addresses and 4.8% of 72,855 read responses with an error, no mismatch | `random` (seed 2) |
@@ -238,7 +239,7 @@ of four instances two hops deep (root, two children, one grandchild).
 | Context fence take-effect in the tree | at most 2 cycles | 2 | `bcast_local_effect` |
 | Random translations on every instance with broadcast and local fences of every form from every instance, 12,000 requests and 240 fences on seeds 1 and 3, 6,000 and 120 on seed 2 | no mismatch, every request within the response bound | no mismatch, no request past the testbench's tighter bound of 4 x 24 x (M + 8) + 256 cycles before its growth for covering fences | `bcast_random` (seeds 1, 2, 3) |
 | Cold miss under a covering fence every 30 cycles from another core (local and broadcast forms, and broadcast address fences from two instances), acceptance to response | within the response bound (2,733,872 cycles at M = 124 before its growth for fences, and the test checks 19,264 to 31,936 with its growth for covering fences) | 671 to 1,327 | `restart_limit` |
-| Restart hold of a leaf with one covering fence over a load that walks a second time without a fence, 61 cases a seed, fences of another VM at the root meanwhile | never raised, root fences taken under the normal admission | never raised (13 and 6 cases reached that state), root fences taken at once | `hold_forced_walk` (seeds 1, 2) |
+| Restart hold of a leaf with one covering fence over a load whose forced walk for a G-stage fault runs, 61 cases a seed, fences of another VM at the root meanwhile | never raised, root fences taken under the normal admission | never raised (34 and 30 cases reached that state), root fences taken at once | `hold_forced_walk` (seeds 1, 2) |
 | Applies held by the root without their dones while broadcasts flood the tree and credits for flits up link 1 return after 64 cycles, and every fence answered afterwards | stops at 32, nothing lost, no hang | 32 for 292 and 433 cycles, every fence answered (1,970 to 2,342 cycles after the flood) | `bcast_apply_room` (seeds 1, 2) |
 | Broadcast fences of every form while the cores of one instance, or the originating cores, hold their responses back for up to 11,240 cycles, latest answer of a fence open when the stall ends | within the response bound after the stall (2,213,128 cycles at M = 96 before its growth for fences, and the test checks 10,240) | 488 and 486 cycles | `bcast_stall` (seeds 1, 2, commit bdf2cc1) |
 
@@ -258,17 +259,17 @@ why the four missed branch points cannot be reached.
 ### Synthesis
 
 Measured by `make synth` at full size, 2.6 ns and the slow corner, before
-placement, printed by `scripts/synth_report`, on commit 3c15285, whose RTL
-differs from that of this README's commit only in a comment (59 minutes on
-two CPUs shared with layouts and testbench runs). The figures by unit are in
+placement, printed by `scripts/synth_report`, on commit 989a334, whose RTL
+is that of this README's commit (about 80 minutes on two CPUs shared with
+layouts and testbench runs). The figures by unit are in
 `doc/results.rst`.
 
 | Figure | Measured |
 |---|---|
-| Cells of dkt_top, macros included | 1,775,436 |
-| Area of dkt_top, macros included | 244,013.5 um2 |
+| Cells of dkt_top, macros included | 1,777,289 |
+| Area of dkt_top, macros included | 244,229.6 um2 |
 | RAM macros (fakeram7_128x64) | 72 (64 in the L2 banks, 8 in the G-TLB) |
-| Worst setup slack | +370.5 ps (no failing endpoint), at a miss slot register of dkt_l1 |
+| Worst setup slack | +334.8 ps (no failing endpoint), at a miss slot response register of dkt_l1 |
 | Worst setup slack of a port path | +371.7 ps, from `strap_i` to `core_req_ready_o` |
 
 ### Fence models
@@ -312,16 +313,18 @@ extracted parasitics. Every unit listed has every net routed and no router
 DRC violation. Cells are standard cells without the physical-only cells. The
 hold margin is `HOLD_SLACK_MARGIN` of `syn/config.mk` for the run.
 
-The three units whose RTL changed in this release, dkt_l1_slice,
-dkt_l2_front (whose L2 request port gained the relookup bit, which it does
-not read) and dkt_sdn_relookup, were laid out again on commit 3c15285, two
-at a time with two CPUs each (2,452 s, 1,215 s and 177 s), beside a
-full-size synthesis and testbench runs. dkt_walk and dkt_vswc were laid out
-on commit d83db02, dkt_wsched on commit cf290b0 and the other eight on
-commit 341c991 (the longest took 7,510 s, dkt_walk). An elaboration of every
-unit with Yosys on the commit of its layout and on commit 08c65bb, whose
-RTL is that of the release, gives the same netlist, so every layout below is
-of the release RTL (`doc/results.rst` gives the method, which is not a make
+The two units whose netlist changed in this release, dkt_wsched and
+dkt_l2_collect (whose miss port gained the force_walk bit), were laid out
+again, dkt_wsched on commit 989a334 (1,622 s, two CPUs) and dkt_l2_collect
+on commit f56fcd2 (8,233 s, one CPU), beside a full-size synthesis and
+testbench runs. dkt_l1_slice, whose RTL gained only an assertion, was laid
+out again on commit f56fcd2 too (8,305 s, one CPU) and gave the figures of
+its run on commit 3c15285. dkt_l2_front and dkt_sdn_relookup were laid out
+on commit 3c15285, dkt_walk and dkt_vswc on commit d83db02 and the other
+seven on commit 341c991 (the longest took 7,510 s, dkt_walk). An
+elaboration of every unit with Yosys on the commit of its layout and on
+commit 989a334, whose RTL is that of the release, gives the same netlist, so
+every layout below is of the release RTL (`doc/results.rst` gives the method, which is not a make
 target, and the history of each run).
 
 | Unit | Run on | Cells | Setup WC, BC | Hold WC, BC | Hold margin | Result |
@@ -329,14 +332,14 @@ target, and the history of each run).
 | dkt_sdn_relookup | 3c15285 | 265 | +877.7, +935.8 ps | +16.7, +1.6 ps | 2 ps | pass |
 | dkt_scrub | 341c991 | 412 | +1,362.4, +1,578.3 ps | +22.4, +3.1 ps | 2 ps | pass |
 | dkt_l2_probe | 341c991 | 4,611 | +1,075.3, +1,433.6 ps | +8.7, +1.6 ps | 2 ps | pass |
-| dkt_wsched | cf290b0 | 4,710 | +352.5, +682.6 ps | +7.9, +8.9 ps | 10 ps | pass |
+| dkt_wsched | 989a334 | 5,011 | +335.8, +674.5 ps | +16.9, +6.9 ps | 10 ps | pass |
 | dkt_vswc | d83db02 | 7,215 | +478.4, +1,133.4 ps | +10.5, +1.7 ps | 2 ps | pass |
 | dkt_l2_front | 3c15285 | 7,887 | +245.3, +610.4 ps | +26.6, +9.0 ps | 10 ps | pass |
 | dkt_l2_huge | 341c991 | 8,226 | +918.5, +1,375.5 ps | +19.2, +1.2 ps | 2 ps | pass |
 | dkt_ctx | 341c991 | 64,503 | +40.7, +448.7 ps | +66.5, +5.7 ps | 10 ps | pass |
 | dkt_sdn | 341c991 | 37,317 | +195.0, +590.4 ps | +70.6, +7.0 ps | 10 ps | pass |
-| dkt_l2_collect | 341c991 | 13,639 | +155.9, +551.0 ps | +21.1, +10.3 ps | 10 ps | pass |
-| dkt_l1_slice | 3c15285 | 22,630 | +301.4, +804.9 ps | +41.0, +8.1 ps | 10 ps | pass |
+| dkt_l2_collect | f56fcd2 | 13,879 | +78.8, +482.7 ps | +29.7, +3.6 ps | 10 ps | pass |
+| dkt_l1_slice | f56fcd2 | 22,630 | +301.4, +804.9 ps | +41.0, +8.1 ps | 10 ps | pass |
 | dkt_l2_bank (8 macros) | 341c991 | 25,521 | +244.9, +674.9 ps | +55.7, +1.7 ps | 2 ps | pass |
 | dkt_gtlb (8 macros) | 341c991 | 26,192 | +95.3, +572.0 ps | +51.7, +1.4 ps | 2 ps | pass |
 | dkt_walk | d83db02 | 29,865 | +813.4, +908.4 ps | +61.4, +3.8 ps | 10 ps | pass |
@@ -363,7 +366,7 @@ fails on any error that its pattern does not match.
 | Layout of the whole block | The reduced block is laid out unit by unit, so the paths between units are timed only against the port delays of the SDC. The gate-level checks of `make gate` run on the synthesized netlist of the whole reduced block, not on a routed one. |
 | Flop models of the netlist smoke | Verilator 5.052 turns the sequential UDP tables of the PDK's flop models into blocking assignments, so a flop can take the value that its driving flop takes on the same edge. The Verilator build of the netlist therefore takes its flops from `dv/gate/seq_cells.sv`, which update with nonblocking assignments. Every `make gate` first compares these models with the PDK's in Icarus and fails on a flop of the netlist that has no model. The PDK's flop models run only in the Icarus reset check. A routed netlist has not been simulated. |
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound that the testbench checks, with two walkers in place of 16. `perm_mix` fails in the same way on seeds 1, 2, 30 to 33, 35 to 37 and 39 (2 to 12 requests a seed answered up to 7,806 cycles after acceptance, against the testbench's bound of 6,208 cycles with two walkers), and passes on seeds 34 and 38. Every request is answered and matches the model, and commit 72c0e6e, before the relookup change, fails the same seeds with the same errors. All four pass at full size. |
-| Mutants | Every one of the 37 rows is enabled. Each row is a deliberate one-line fault, applied to a copy of the repository. Thirty rows were drawn at random. M32 to M38 were placed by hand on lines that changed after the draw (the eviction withhold in dkt_ctx_resolve and dkt_sdn, the alive flop of dkt_ctx_resolve, the relookup hold, the free-entry count of the walk scheduler, the PTE valid of the walker step and the relookup count), and each is killed by a unit test (`doc/verification.rst`). In the `bash .ci/run` of commit f729345, `make mutants` killed 34 rows, proved M16 equivalent and waived two. Two rows are waived as equivalent, each proved by eqy at reduced sizes on the RTL of this commit (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
+| Mutants | Every one of the 40 rows is enabled. Each row is a deliberate one-line fault, applied to a copy of the repository. Thirty rows were drawn at random. M32 to M41 were placed by hand on lines that changed after the draw (the eviction withhold in dkt_ctx_resolve and dkt_sdn, the alive flop of dkt_ctx_resolve, the relookup hold, the free-entry count of the walk scheduler, the PTE valid of the walker step, the relookup count, the walker match and peer rule of forced misses in the walk scheduler, and the force bit of the L2 collector), and each is killed by a unit test (`doc/verification.rst`). In the `bash .ci/run` of commit f729345, `make mutants` killed 34 rows, proved M16 equivalent and waived two. Two rows are waived as equivalent, each proved by eqy at reduced sizes on the RTL of this commit (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) is killed by `fence_fill_wait` seed 2, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. A core that holds back the response of such a translation keeps the hold raised until it accepts it. In `bcast_stall` on commit bdf2cc1, a leaf whose cores held their responses for 11,240 cycles while broadcasting raised the hold 1,675 and 1,822 cycles into the stall (seeds 1 and 2), and the local fences of the other three instances waited at their ports until the stall ended, up to 9,560 and 9,422 cycles. |
 | Fence parked on an epoch floor at the top level | `floor_park` (seeds 1 to 3) steps one context's epoch about 3,930 times in 4,000 fences, one step every 28 cycles with walks that read no memory, while address fences keep one L2 bank probing in 92% of cycles. It fails because no fence is parked. Each step needs a fill from a walk that starts after the fence, and the urgent scrubber moves the floor within 1,541 cycles, so a park needs a step every 12 cycles or less (24 after an idle sweep). `floor_note_park` (seeds 1 to 3) fences on each fill note of the current epoch instead, steps once in about 28 cycles (26 without its checks of the skipped advance) and fails the same way, because two urgent sweeps of 936 to 1,476 cycles each leave too little time for the last 127 steps. A park is shown only by the dkt_ctx unit test `floor_block`. The model binds a parked fence from its retry where the retry can be told apart, otherwise from its answer, and no top-level test changes a table under a parked fence. |
@@ -374,17 +377,17 @@ fails on any error that its pattern does not match.
 | Seed sweeps of the fence tests | After the fix of the held-response watch, `fence_stall_random` and `bcast_stall` were to run on 1,000 new seeds each and `fence_random` and `bcast_random` on 200 each, outside `make test`. Three sweeps reached 357, 476 (and 24 run by hand), 133 and 152 seeds, and every seed passed or is in the test list and passes (`doc/verification.rst`, Seed sweeps of the held-response tests). A seed takes about 50 s of an idle CPU at the full sizes, so the remaining 1,258 seeds need about 21 CPU hours. |
 | Review findings not applied | These findings of a reading of every line of `rtl/` were not applied: the L1 refill check against address probes (`rtl/l1/dkt_l1_slots.sv`, line 389) ignores whether the fill is global and drops more refills than it needs to, never fewer; dkt_scrub registers its urgency input once more after dkt_ctx, one cycle of delay; dkt_walk_commit reads one row past its fill log on a walk of five records, whose value is never used but is unknown in simulation; and names, widths, comments and assertion-only logic in several units. |
 | Walk ended by the VS permission check fills nothing | A two-stage walk whose VS leaf fails the VS check of every request it serves ends at the leaf and commits nothing, walk caches included, where before it translated the final guest-physical address and filled the L2. A later request of another access type to that page therefore walks again from the root. With a store to a page whose VS leaf lacks W answered by a page fault, a load of the page from another core 17 or more cycles later made a full walk (20 reads under Sv48 over Sv48x4, about 150 cycles) instead of an L2 hit of 7 cycles (a directed run outside `make test`, on commit d83db02, whose walker and walk commit are those of this commit). Committing the walk-cache records of such a walk without its L2 fill would remove most of these reads. |
-| Forced walks in the response bound | The miss-slot term of the response bound in `doc/interface.rst` allows a slot one forced walk without a fence, but a slot can make two: the G-stage replay of an L2 hit whose G permissions deny it, and a walk again when that walk joined a walk that ended at its VS leaf too late for its class to be counted. Whether a walk again can repeat was not settled from the RTL. A probe outside `make test` (about 4,000 cases of a load joining a store's walk that fails at the VS leaf, with memory latencies of 1 to 40 cycles, extra loads on the load's core and, in 2,500 cases, every walker kept busy by faulting walks and stores sent again on their faults) saw at most one walk again per load and answers of up to 1,005 cycles, every one matching the model. The bound was not derived again for these lookups. |
 | First cycle after reset | Every request port keeps its ready low in the first cycle after reset ends, so a request offered then is taken one cycle later. |
 
 ## Release
 
-Release 1.2 is the commit that adds this section, of 24 December 2026. Only
-the lookups that a fence made necessary now count toward the restart hold,
-so a forced walk of any kind, such as a G-stage replay or a walk again after
-a VS permission end, no longer lets one fence raise the hold. Its RTL is that
-of commit 08c65bb, and its flow files are those of commit cf290b0. After
-08c65bb only the testbenches and the documents changed. No ECO or metal
+Release 1.3 is the commit that adds this section, of 24 December 2026. A
+forced miss, of a G-stage replay or of a walk again after a VS permission
+end, now joins no walk that has begun, so its walker counts its VS
+permission class and, without fences, a translation makes at most one forced
+walk, whatever the other cores send. Its RTL is that of commit 989a334, and
+its flow files are those of commit cf290b0. After 989a334 only the
+testbenches and the documents changed. No ECO or metal
 change was made, so none is kept. `bash .ci/run` passes on every landing,
 and the known issues above hold no data corruption and no hang.
 
@@ -392,8 +395,8 @@ and the known issues above hold no data corruption and no hang.
 |---|---|---|
 | `bash .ci/run` | every target passes on a clean clone with an empty HOME | passes at every landing (see Times for the run on f729345) |
 | `make model` | every model finishes without error within five minutes | no error on commits 341c991, 7e48fd2 and b0305a6, whose models are those of this release |
-| `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 3c15285, whose RTL differs from the release only in a comment |
-| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | all 14 units pass, three of them laid out again for this release on commit 3c15285, each with the netlist of the release RTL (see Layout) |
+| `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 989a334 |
+| `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | all 14 units pass, three of them laid out again for this release on commits f56fcd2 and 989a334, each with the netlist of the release RTL (see Layout) |
 | `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 34bf650. The netlist smoke runs without the fence admission and restart hold checks and the monitors bound into units, which need signals inside the block. |
 | Known issues | each is fixed, or is neither a data corruption nor a hang | none of the issues listed is a data corruption or a hang (see Known issues) |
 
