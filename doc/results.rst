@@ -328,17 +328,19 @@ Results
 ~~~~~~~
 
 The README figures come from one whole run of ``make gate`` on commit
-34bf650, whose RTL is that of the README's commit, with ``JOBS=2`` on a
-machine of eight CPUs shared with a full-size synthesis and testbench runs,
-at a load average of about 5. It took 22 minutes. The netlist has 319,475
-cells (53,998.3 um2, 40 macros) and instantiates two sequential cells,
-DFFHQx4 (24,582) and DFFASRHQNx1 (11,961), and both have a model of the
-block's own. The smoke on the netlist gives the figures of the
+989a334, whose RTL is that of the README's commit, with ``JOBS=3`` on a
+machine of eight CPUs shared with a CI run and testbench sweeps, at a load
+average of about 11. It took about 70 minutes, of which the netlist smoke
+build took 1,437 s and the reset check 95 s. The netlist has 320,477 cells
+(54,081.0 um2, 40 macros) and instantiates two sequential cells, DFFHQx4
+(24,592) and DFFASRHQNx1 (11,961), and both have a model of the block's
+own. The smoke on the netlist gives the figures of the
 RTL (12 responses, 1,001 cycles, 98 memory reads). It runs without the checks
 that need signals inside the block, and prints that the fence admission and
 restart hold checks are off (``doc/verification.rst``). The time and the
-largest process of each step, as ``scripts/gate`` prints them, are listed
-below. Earlier runs passed on commit 5b2f1ee with 320,164 cells, on commit
+largest process of each step, as ``scripts/gate`` printed them in the run on
+commit 34bf650 (319,475 cells, 22 minutes with ``JOBS=2`` at a load average
+of about 5), are listed below. Earlier runs passed on commit 5b2f1ee with 320,164 cells, on commit
 341c991 with 318,998 cells, on commit
 0b5f885 with 317,798 cells, on commit 30c80b3, whose RTL is that of 0b5f885,
 and on commit 7900680 with 318,868 cells.

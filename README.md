@@ -289,18 +289,19 @@ and on commit b0305a6 with the same state counts in about three minutes
 
 ### Gate-level check
 
-Measured by `make gate` at the reduced sizes, run whole on commit 34bf650,
-whose RTL and flow files are those of the release (see Release), in 22
-minutes with `JOBS=2`. The time and memory of each step are given in
+Measured by `make gate` at the reduced sizes, run whole on commit 989a334,
+whose RTL and flow files are those of the release (see Release), in about
+70 minutes with `JOBS=3` on a machine shared with a CI run and testbench
+sweeps. The time and memory of each step are given in
 `doc/results.rst`. The netlist smoke leaves out the checks that read signals
 inside the block (`doc/verification.rst`).
 
 | Figure | Measured |
 |---|---|
-| Cells of the reduced dkt_top, macros included | 319,475 |
-| Area of the reduced dkt_top, macros included | 53,998.3 um2 |
+| Cells of the reduced dkt_top, macros included | 320,477 |
+| Area of the reduced dkt_top, macros included | 54,081.0 um2 |
 | RAM macros (fakeram7_128x64) | 40 (32 in the L2 banks, 8 in the G-TLB) |
-| Flops of the netlist | 24,582 DFFHQx4 and 11,961 DFFASRHQNx1, each with a model in `dv/gate/seq_cells.sv` |
+| Flops of the netlist | 24,592 DFFHQx4 and 11,961 DFFASRHQNx1, each with a model in `dv/gate/seq_cells.sv` |
 | Flop models against the PDK's models (Icarus) | 9 models, 100,000 cycles each, no difference |
 | `dv/tb` smoke on the RTL at the reduced sizes | passes (12 responses, 1,001 cycles, 98 memory reads) |
 | `dv/tb` smoke on the synthesized netlist | passes (12 responses, 1,001 cycles, 98 memory reads) |
@@ -398,7 +399,7 @@ and the known issues above hold no data corruption and no hang.
 | `make model` | every model finishes without error within five minutes | no error on commits 341c991, 7e48fd2 and b0305a6, whose models are those of this release |
 | `make synth` | the full-size netlist has no negative setup slack at 2.6 ns and the slow corner | no negative slack on commit 989a334 |
 | `make pnr` | every unit has every net routed, no router DRC violation, and no negative setup or hold slack at the WC and BC corners, all on the release RTL | all 14 units pass, three of them laid out again for this release on commits f56fcd2 and 989a334, each with the netlist of the release RTL (see Layout) |
-| `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 34bf650. The netlist smoke runs without the fence admission and restart hold checks and the monitors bound into units, which need signals inside the block. |
+| `make gate` | the flop models match the PDK's, the smoke passes on the RTL and on the netlist, and no control output is unknown after reset from X | passed on commit 989a334. The netlist smoke runs without the fence admission and restart hold checks and the monitors bound into units, which need signals inside the block. |
 | Known issues | each is fixed, or is neither a data corruption nor a hang | none of the issues listed is a data corruption or a hang (see Known issues) |
 
 `make synth` fails on negative setup slack, as `make pnr` does, and on a
