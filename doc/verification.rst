@@ -307,7 +307,10 @@ Tests
        are mixed in. The outcomes are printed by exception code, and the
        test fails unless some burst was taken in one cycle on two cores,
        some back to back on one core, and some had a VS page fault and a
-       request that passed the VS check walked together.
+       request that passed the VS check walked together. Seed 44 is listed
+       because it stopped on the assertion PendingKeyUnique on commit
+       f56fcd2, whose merge let a forced and an unforced miss of one page
+       lead apart in one cycle.
    * - walk_again_repeat
      - Sv39 over Sv39x4 with one VM and one ASID. In a 2 MiB region the even
        4K pages have VS leaves without W, and the odd pages with VA bit 16
