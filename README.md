@@ -185,7 +185,10 @@ floor_note_park), make mutants 1,023 s (34 killed, 1 proved, 2 waived), and
 make lint 55 s, make elab 58 s and make formal 83 s beside make test. The table below comes from
 older commits with fewer tests and the machine to itself, and the conditions
 of each run are given in `doc/results.rst`. The two-CPU time was not
-measured again.
+measured again. fence_random seed 3 is the test closest to its 600 s limit.
+It took 324 to 398 s in earlier CI runs, and on this README's RTL it ran
+614 s on a machine at a load average of about 6, where a CI run beside
+make gate stopped it at the limit.
 
 | Target | Eight CPUs | Two CPUs |
 |---|---|---|
