@@ -205,29 +205,27 @@ module tb_wsched;
   int count_forced_past_walker_lane;
   int count_forced_needs;
 
-  // random numbers
+  // random numbers, one xorshift step on the generator given
+  function automatic int unsigned draw_below(ref longint unsigned state, input int unsigned limit);
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return limit == 0 ? 0 : int'(state % longint'(limit));
+  endfunction
+
   function automatic int unsigned random_below(int unsigned limit);
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return limit == 0 ? 0 : int'(rng_state % longint'(limit));
+    return draw_below(rng_state, limit);
   endfunction
 
   // The masks draw from a generator of their own, so that they leave the traffic of every
   // seed as it was.
   function automatic int unsigned need_below(int unsigned limit);
-    need_rng_state ^= need_rng_state << 13;
-    need_rng_state ^= need_rng_state >> 7;
-    need_rng_state ^= need_rng_state << 17;
-    return limit == 0 ? 0 : int'(need_rng_state % longint'(limit));
+    return draw_below(need_rng_state, limit);
   endfunction
 
   // force flags and busy keys draw from a third generator, for the same reason
   function automatic int unsigned force_below(int unsigned limit);
-    force_rng_state ^= force_rng_state << 13;
-    force_rng_state ^= force_rng_state >> 7;
-    force_rng_state ^= force_rng_state << 17;
-    return limit == 0 ? 0 : int'(force_rng_state % longint'(limit));
+    return draw_below(force_rng_state, limit);
   endfunction
 
   // mostly one class, so that the union of merged slots shows which ones were taken
