@@ -145,8 +145,10 @@ Misses (dkt_l2 to dkt_wsched)
    context, or else to a pending entry of that key, or else to the entry that
    a lower lane of that key allocates in the same cycle, and otherwise
    allocates an entry. A miss with ``force_walk`` is never attached to a busy
-   walker, and among the lanes of one cycle it follows only a forced lane, so
-   it joins a pending entry or allocates one. A miss without ``force_walk``
+   walker, so it joins a pending entry or allocates one. In the same cycle it
+   follows a lower forced lane of its key, and a lower unforced lane only
+   while no walker that still takes attached misses holds that key, because
+   that lane would then attach to the walker. A miss without ``force_walk``
    may follow a forced lane.
 
 Walker allocation (dkt_wsched to dkt_walk)

@@ -2077,6 +2077,13 @@ Unit testbenches
        cycle before. Each seed requires at least 20 of each kind of
        collision. The rarest, a forced miss behind an unforced lower lane
        that leads a new entry, occurred 74 and 62 times on seeds 1 and 2.
+   * - dv/unit/wsched, forced_full and forced_reset
+     - The same share of forced misses on six and three contexts of eight
+       pages. forced_full stalls walker starts for 300 of every 600 cycles,
+       so forced misses meet a full pending queue (49,227 refusals and 2,320
+       attachments when full on seed 25), and forced_reset resets the unit
+       every 1,700 cycles (11 resets on seed 27). Each seed requires 2,000
+       forced misses and 100 beside a walker of their key.
    * - dv/unit/walk
      - Every mode and leaf size at both stages, every structural fault, AXI
        errors at random and on every G-stage read of the final

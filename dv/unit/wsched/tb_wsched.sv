@@ -369,6 +369,32 @@ module tb_wsched;
         knobs.min_forced_past_walker_lane = 20;
         knobs.min_forced_needs = 5000;
       end
+      "forced_full": begin
+        knobs.ctx_count = 6;
+        knobs.vpn_count = 8;
+        knobs.miss_per_mille = 600;
+        knobs.stall_period = 600;
+        knobs.stall_length = 300;
+        knobs.force_per_mille = 450;
+        knobs.busy_key_per_mille = 400;
+        knobs.min_full_refusal = 50;
+        knobs.min_full_attach = 20;
+        knobs.min_forced = 2000;
+        knobs.min_forced_beside_walker = 100;
+        knobs.min_forced_on_pending = 100;
+      end
+      "forced_reset": begin
+        knobs.ctx_count = 3;
+        knobs.vpn_count = 8;
+        knobs.miss_per_mille = 600;
+        knobs.reset_period = 1700;
+        knobs.force_per_mille = 450;
+        knobs.busy_key_per_mille = 400;
+        knobs.min_resets = 10;
+        knobs.min_first_access = 10;
+        knobs.min_forced = 2000;
+        knobs.min_forced_beside_walker = 100;
+      end
       "reset_traffic": begin
         knobs.ctx_count = 3;
         knobs.vpn_count = 8;
