@@ -8,9 +8,12 @@ targets and their options.
 Test builds
 -----------
 
-``make test`` starts the longest builds first (``dv/tree``, ``dv/unit/walk``,
-``dv/tb``) and runs the tests of each directory as soon as its own build is
-done. Verilator runs, C++ compile jobs and test runs all take their slots from
+``make test`` starts the longest builds first (``dv/tree``, ``dv/tb``, then
+the unit testbenches of the walker, the walk scheduler, the context tables,
+the fence unit and the walk caches) and runs the tests of each directory as
+soon as its own build is done. A free slot takes the next run of the directory
+with the longest build, and every tests file lists its longest runs first, so
+that no long run starts near the end. Verilator runs, C++ compile jobs and test runs all take their slots from
 one GNU make jobserver of ``JOBS`` tokens, so a long build uses the jobs that
 the others leave free. A ``BUILT`` line gives the wall time of each build and
 the time spent in Verilator and in make. The models are compiled at ``-O1``,
@@ -49,16 +52,22 @@ only the others.
 ``make mutants`` takes the unmutated result of a test from the last make test
 when that run covered every seed of the test and came after the last change
 to a source. It starts every row at once on one jobserver of ``JOBS`` tokens,
-the ``dv/tb`` rows first, and compiles the mutated copies at ``-O0`` without
-coverage, because a mutant run is short and its build is not. Each run of a
-mutated copy gets three times the limit of a test, since an ``-O0`` model
-simulates about five times slower. A row whose test column names an eqy
+the ``dv/tb`` rows first. A mutated copy is built with the options of make
+test, so its generated C++ differs from that of make test only in the files
+of the mutated module, and ccache supplies every other object file. The rows
+of a unit whose baseline make mutants runs itself wait for that build. A
+mutant run stops at its first error line, and the first failing seed of a
+row stops its other seeds. Each run gets three times the limit of a test,
+so that a mutant that slows the design down ends on a bound of the
+testbench. A row whose test column names an eqy
 script (M16) runs that proof instead. The proof writes its result file beside
 its eqy log in the build folder and reports whether it differs from the
 committed ``dv/mutants/M16.result``, which only
 ``dv/mutants/prove_equivalent M16 --record`` rewrites. M04 and M23 run on
 ``dv/unit/ctx evict_pinned``, which kills both in a fraction of the time of
-resolve_evict. The rows in dkt_l1, the L2 probe unit and dkt_l2 itself run on
+resolve_evict, and M27 runs on ``dv/tb meet_address_answer``, which fails
+within its 2,640 cycles where fence_fill_wait needs seed 2 and 135,000
+cycles. The rows in dkt_l1, the L2 probe unit and dkt_l2 itself run on
 ``dv/tb``, because no unit testbench holds those units.
 
 CI

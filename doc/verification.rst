@@ -995,11 +995,13 @@ dv/tree bcast_fill_race, 1      872      470     0      1,833   1,562   442
 dv/tree bcast_random, 1         4,284    6,211   0      14,621  10,062  5,329
 ==============================  =======  ======  =====  ======  ======  ======
 
-With mutant M27 applied (``scripts/run_mutants --only M27``), fence_fill_wait
+With mutant M27 applied to a copy of the repository, fence_fill_wait
 seed 2 fails on two array-check errors, each an L2 bank write of a fill whose
 page an hfence.vvma with rs2 x0 had probed while the fill waited in the L2
 fill register. Seed 1 passes, and no other check of the test sees the
-written fill.
+written fill. The mutant table runs M27 on meet_address_answer instead, which
+fails at cycle 2,058 on a stale translation of an sfence.vma with an address
+and ASID.
 
 Held responses
 --------------
