@@ -331,7 +331,12 @@ Tests
        finds no translation of its page outstanding on its core, or when no
        load of the fixed rounds, or none of the drawn ones, makes one. The counts of the two sets of rounds are printed on
        MEASURE lines (``walk_again_repeat_fixed_*`` for the fixed timing,
-       ``walk_again_repeat_sweep_*`` for the drawn one).
+       ``walk_again_repeat_sweep_*`` for the drawn one). A round meets a
+       store walk when a forced lookup of the load comes no earlier than the
+       AXI address of another walker's read of the page's VS leaf and no more
+       than two cycles after its data, the earliest cycle in which that walk
+       can end. Each round that meets one is logged, and the test fails when
+       no round of the fixed timing does.
    * - walk_again_replay
      - The region and traffic of walk_again_repeat, with even pages whose VS
        leaf has R and X but not W and whose G leaf has X and U only, so a
@@ -874,6 +879,12 @@ walk_again_repeat, or 64 of each in walk_again_replay.
      - pass
      - All 64 loads of the fixed rounds and all 64 of the drawn ones were
        forced once, none twice.
+
+Rounds that met a store walk (seeds 1 and 2, fixed and drawn timing) were 9
+and 9 of 128 and 3 and 3 of 128 in walk_again_repeat, and 21 and 15 of 64 and
+16 and 19 of 64 in walk_again_replay, on the RTL of commit 989a334. On the RTL
+of commit 674701a with the same testbench every one of the 68 loads over the
+limit was in such a round.
 
 ``hold_one_fence`` passes on seeds 1 and 2 on commit 989a334, where all 60
 cases reached the state on each seed. The restart hold never rose, and every

@@ -49,10 +49,23 @@ class tb_hold_case;
   endfunction
 endclass
 
+// tests that place requests cycle by cycle
+class tb_cycle_base extends tb_fence_base;
+  function new(tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  // A request pushed here is offered from the next cycle, because the drive of this one is done.
+  task settle();
+    @(posedge env.vif.clk);
+    #(DRIVE_DELAY + 1);
+  endtask
+endclass
+
 // The VS leaf has R and X without W, and the G leaf of the final page X and U without R or W.
 // A fetch translates, a store ends its walk at the VS leaf and a load passes the VS check and
 // faults in the G stage.
-class tb_restart_hold_base extends tb_fence_base;
+class tb_restart_hold_base extends tb_cycle_base;
   localparam longint unsigned VS_LEAF = PTE_READ | PTE_EXEC | PTE_ACCESSED | PTE_DIRTY;
   localparam longint unsigned G_LEAF = PTE_EXEC | PTE_USER | PTE_ACCESSED | PTE_DIRTY;
   localparam int STORE_PAGE_FAULT = 15;
@@ -117,13 +130,7 @@ class tb_restart_hold_base extends tb_fence_base;
     check_address(probe_va, "the page of the probe fences");
   endfunction
 
-  // A request pushed here is offered from the next cycle, because the drive of this one is done.
-  // The hold monitor has counted the level of the cycle before.
-  task settle();
-    @(posedge env.vif.clk);
-    #(DRIVE_DELAY + 1);
-  endtask
-
+  // the hold monitor has counted the level of the cycle before
   task watch_hold();
     longint seen = tb_hold_probe::hold_cycles;
     forever begin

@@ -4,14 +4,32 @@ class tb_again_track;
   int lookups;
   int forced;
   bit first_forced;
-  string forced_at;
+  longint forced_cycles[$];
 
   function new(tb_item tracked);
     item = tracked;
     lookups = 0;
     forced = 0;
     first_forced = 1'b0;
-    forced_at = "";
+  endfunction
+
+  function string cycles_text();
+    string text = "";
+    foreach (forced_cycles[i]) text = {text, $sformatf(" %0d", forced_cycles[i])};
+    return text;
+  endfunction
+endclass
+
+// one read of a VS leaf on the AXI port, -1 until its beat is seen
+class tb_leaf_read;
+  int walker;
+  longint issued;
+  longint returned;
+
+  function new(int id, longint cycle);
+    walker   = id;
+    issued   = cycle;
+    returned = -1;
   endfunction
 endclass
 
@@ -32,7 +50,12 @@ class tb_again_round;
   longint start;
   longint store_first;
   int stores;
-  int leaf_reads;
+  tb_leaf_read reads[$];
+
+  // forced lookups of the load that met another walk of its page, and the first of them
+  int met_lookups;
+  longint met_cycle;
+  tb_leaf_read met_read;
 
   function new(string label);
     name = label;
@@ -42,7 +65,9 @@ class tb_again_round;
     load_track = null;
     store_first = -1;
     stores = 0;
-    leaf_reads = 0;
+    met_lookups = 0;
+    met_cycle = -1;
+    met_read = null;
   endfunction
 endclass
 
@@ -51,7 +76,7 @@ endclass
 // carry every right. Cores 0, 2 and 4 to 7 keep eight loads of odd pages outstanding, so that
 // the lookups of core 2 wait at the L2 front, while cores 1 and 3 store to the page that core 2
 // loads and send the store again on each page fault. No fence is sent.
-class tb_walk_again_base extends tb_fence_base;
+class tb_walk_again_base extends tb_cycle_base;
   localparam longint unsigned VS_NO_WRITE = PTE_READ | PTE_EXEC | PTE_ACCESSED | PTE_DIRTY;
   localparam longint unsigned REGION_BYTES = 64'h20_0000;
   localparam int REGION_PAGES = 512;
@@ -73,6 +98,7 @@ class tb_walk_again_base extends tb_fence_base;
   localparam int WARM_GAP = 64;
   localparam int ROUND_GAP = 8;
   localparam int STORE_LIMIT = 200;
+  localparam int DONE_AFTER_BEAT = 2;
 
   int vs;
   int g;
@@ -82,6 +108,7 @@ class tb_walk_again_base extends tb_fence_base;
   longint unsigned odd_pages[$];
   longint unsigned warm_pages[$];
   tb_again_round rounds[$];
+  tb_again_round watched;
 
   // tracking
   tb_again_track tracks[NUM_CORES][$];
@@ -89,6 +116,10 @@ class tb_walk_again_base extends tb_fence_base;
   longint forced_unowned;
   longint forced_shared;
   longint over_limit;
+
+  // answered loads and rounds that met a store walk, by phase (index 1 for the fixed timing)
+  int phase_loads[2];
+  int phase_met[2];
 
   // background loads
   bit feeding;
@@ -101,15 +132,12 @@ class tb_walk_again_base extends tb_fence_base;
     forced_unowned = 0;
     forced_shared = 0;
     over_limit = 0;
+    phase_loads = '{0, 0};
+    phase_met = '{0, 0};
     feeding = 1'b0;
     foreach (feed_paused[c]) feed_paused[c] = 1'b0;
+    watched = null;
   endfunction
-
-  // A request pushed here is offered from the next cycle, because the drive of this one is done.
-  task settle();
-    @(posedge env.vif.clk);
-    #(DRIVE_DELAY + 1);
-  endtask
 
   function bit background_core(int core);
     return core != STORE_CORE_A && core != STORE_CORE_B;
@@ -210,9 +238,7 @@ class tb_walk_again_base extends tb_fence_base;
           track.lookups++;
           if (!request.force_walk) continue;
           track.forced++;
-          track.forced_at = {
-            track.forced_at, $sformatf(" %0d (slot %0d)", env.cycle - 1, request.slot)
-          };
+          track.forced_cycles.push_back(env.cycle - 1);
           tb_log::info($sformatf(
                        "core %0d slot %0d: forced lookup %0d of %s id %0d",
                        core,
@@ -229,7 +255,7 @@ class tb_walk_again_base extends tb_fence_base;
                           item.name,
                           item.req.id,
                           track.forced,
-                          track.forced_at,
+                          track.cycles_text(),
                           MAX_FORCED,
                           item.accept_cycle
                           ));
@@ -277,11 +303,35 @@ class tb_walk_again_base extends tb_fence_base;
     end
   endtask
 
+  // Every read is kept by walker until its beat, because the beats of one ID come in order.
+  task watch_leaf();
+    tb_leaf_read open[NUM_WALKERS][$];
+    forever begin
+      @(posedge env.vif.clk);
+      #(DRIVE_DELAY + SAMPLE_DELAY);
+      if (!env.vif.rst_n) continue;
+      if (env.vif.axi_r_valid && env.vif.axi_r_ready) begin
+        int walker = int'(env.vif.axi_r.id);
+        if (open[walker].size() != 0) begin
+          tb_leaf_read read = open[walker].pop_front();
+          read.returned = env.cycle;
+        end
+      end
+      if (env.vif.axi_ar_valid && env.vif.axi_ar_ready) begin
+        tb_leaf_read read = new(int'(env.vif.axi_ar.id), env.cycle);
+        open[read.walker].push_back(read);
+        if (watched != null && longint'(env.vif.axi_ar.addr) == (watched.leaf & ~64'h7))
+          watched.reads.push_back(read);
+      end
+    end
+  endtask
+
   task start_traffic();
     tb_probe::requests.delete();
     tb_probe::keep_requests = 1'b1;
     fork
       attribute();
+      watch_leaf();
     join_none
     feeding = 1'b1;
     fork
@@ -354,11 +404,34 @@ class tb_walk_again_base extends tb_fence_base;
     while (!run.load.answered && !env.hung) settle();
   endtask
 
-  function int reads_of(longint unsigned addr, longint after);
-    int count = 0;
-    foreach (env.read_addr[i])
-    if (env.read_addr[i] == (addr & ~64'h7) && env.read_cycle[i] > after) count++;
-    return count;
+  // A walk presents its done two cycles after its leaf beat at the earliest, and a forced lookup
+  // follows the done of the walk before it. A leaf read issued by the cycle of the forced lookup,
+  // with its beat at most two cycles earlier, is therefore another walk that still held the page.
+  function void find_meets(tb_again_round run);
+    if (run.load_track == null) return;
+    foreach (run.load_track.forced_cycles[i]) begin
+      longint at = run.load_track.forced_cycles[i];
+      foreach (run.reads[k]) begin
+        tb_leaf_read read = run.reads[k];
+        if (read.issued > at) continue;
+        if (read.returned >= 0 && read.returned < at - longint'(DONE_AFTER_BEAT)) continue;
+        run.met_lookups++;
+        if (run.met_read == null) begin
+          run.met_cycle = at;
+          run.met_read  = read;
+        end
+        break;
+      end
+    end
+    if (run.met_read != null)
+      tb_log::info($sformatf(
+                   "%s: forced lookup in cycle %0d met walker %0d with the VS leaf read from cycle %0d to %0d",
+                   run.name,
+                   run.met_cycle,
+                   run.met_read.walker,
+                   run.met_read.issued,
+                   run.met_read.returned
+                   ));
   endfunction
 
   // the load in cycle base + shift and both stores in cycle base + 12
@@ -368,20 +441,33 @@ class tb_walk_again_base extends tb_fence_base;
     base = env.cycle + 2;
     run.start = env.cycle;
     run.store_first = base + longint'(STORE_LEAD);
+    watched = run;
     fork
       place_load(run, base + longint'(run.shift), load_status);
       store_loop(STORE_CORE_A, run, run.store_first);
       store_loop(STORE_CORE_B, run, run.store_first);
     join
-    run.leaf_reads = reads_of(run.leaf, run.start);
+    watched = null;
+    find_meets(run);
     repeat (ROUND_GAP) settle();
   endtask
 
   function string round_text(tb_again_round run);
     string first = "-";
+    string reads = "";
     if (run.load_track != null) first = run.load_track.first_forced ? "forced" : "not forced";
+    foreach (run.reads[i])
+    reads = {
+      reads,
+      $sformatf(
+          " %0d (walker %0d) to %0d",
+          run.reads[i].issued,
+          run.reads[i].walker,
+          run.reads[i].returned
+      )
+    };
     return $sformatf(
-        "%s: memory %0d, load %0d cycles after the store offer, resend %0d to %0d, load taken %0d answered %0d, forced lookups %0d in cycles%s, first lookup %s, %0d stores, %0d leaf reads",
+        "%s: memory %0d, load %0d cycles after the store offer, resend %0d to %0d, load taken %0d answered %0d, forced lookups %0d in cycles%s, first lookup %s, %0d stores, %0d leaf reads in cycles%s, %0d forced lookups met a store walk",
         run.name,
         run.latency,
         run.shift - STORE_LEAD,
@@ -390,10 +476,12 @@ class tb_walk_again_base extends tb_fence_base;
         run.load.accept_cycle,
         run.load.valid_cycle,
         run.load_track == null ? -1 : run.load_track.forced,
-        run.load_track == null ? "" : run.load_track.forced_at,
+        run.load_track == null ? "" : run.load_track.cycles_text(),
         first,
         run.stores,
-        run.leaf_reads
+        run.reads.size(),
+        reads,
+        run.met_lookups
     );
   endfunction
 
@@ -408,6 +496,7 @@ class tb_walk_again_base extends tb_fence_base;
     longint latency_max = 0;
     longint store_sum = 0;
     int shared_leaf = 0;
+    int met = 0;
     foreach (rounds[i]) begin
       tb_again_round run = rounds[i];
       int forced;
@@ -422,7 +511,8 @@ class tb_walk_again_base extends tb_fence_base;
       if (run.load.valid_cycle - run.load.accept_cycle > latency_max)
         latency_max = run.load.valid_cycle - run.load.accept_cycle;
       store_sum += longint'(run.stores);
-      if (run.leaf_reads >= 2) shared_leaf++;
+      if (run.reads.size() >= 2) shared_leaf++;
+      if (run.met_read != null) met++;
     end
     tb_log::measure({prefix, "_loads"}, $sformatf("%0d", loads));
     tb_log::measure({prefix, "_forced_lookups"}, $sformatf("%0d", forced_sum));
@@ -433,7 +523,25 @@ class tb_walk_again_base extends tb_fence_base;
     tb_log::measure({prefix, "_load_latency_max"}, $sformatf("%0d", latency_max));
     tb_log::measure({prefix, "_stores"}, $sformatf("%0d", store_sum));
     tb_log::measure({prefix, "_rounds_with_two_leaf_reads"}, $sformatf("%0d", shared_leaf));
+    tb_log::measure({prefix, "_rounds_meeting_store_walk"}, $sformatf("%0d", met));
+    phase_loads[fixed] = loads;
+    phase_met[fixed]   = met;
     return again;
+  endfunction
+
+  // cover of the race, after both phases are summarized
+  function void check_meets(string test);
+    tb_log::info($sformatf(
+                 "cover %s: a forced lookup of the load met a running store walk of its page in %0d of %0d fixed rounds and %0d of %0d drawn rounds",
+                 test,
+                 phase_met[1],
+                 phase_loads[1],
+                 phase_met[0],
+                 phase_loads[0]
+                 ));
+    if (phase_met[1] == 0)
+      tb_log::error(
+          "test setup: no forced lookup of the fixed rounds met a store walk of its page that had begun, so the rounds no longer race the two");
   endfunction
 
   function void report_rounds();
@@ -508,13 +616,10 @@ class tb_walk_again_repeat_test extends tb_walk_again_base;
     foreach (pages[i]) begin
       bit fixed = i < fixed_rounds;
       if (i >= fixed_rounds + sweep_rounds) break;
-      rounds.push_back(make_round(
-                       $sformatf(
-                           "%s round %0d page %h", fixed ? "fixed" : "sweep", i, pages[i]
-                       ),
-                       pages[i],
-                       fixed
-                       ));
+      rounds.push_back(
+          make_round(
+          $sformatf("%s round %0d page %h", fixed ? "fixed" : "sweep", i, pages[i]), pages[i], fixed
+          ));
     end
     tb_log::info($sformatf(
                  "region %h, %0d odd pages, %0d rounds", region, odd_pages.size(), rounds.size()));
@@ -523,12 +628,10 @@ class tb_walk_again_repeat_test extends tb_walk_again_base;
   virtual task body();
     int fixed_again;
     int sweep_again;
-    env.log_reads = 1'b1;
     warm();
     start_traffic();
     foreach (rounds[i]) begin
       if (env.hung) break;
-      clear_reads();
       race(rounds[i], RESP_OK);
     end
     stop_traffic("walk_again_repeat traffic");
@@ -537,6 +640,7 @@ class tb_walk_again_repeat_test extends tb_walk_again_base;
     fixed_again = summarize("walk_again_repeat_fixed", 1'b1);
     sweep_again = summarize("walk_again_repeat_sweep", 1'b0);
     report_totals("walk_again_repeat");
+    check_meets("walk_again_repeat");
     if (fixed_again == 0 || sweep_again == 0)
       tb_log::error($sformatf(
                     "test setup: %0d loads of the fixed rounds and %0d of the drawn ones walked again, so a set of rounds never joined a store walk late",
@@ -628,13 +732,10 @@ class tb_walk_again_replay_test extends tb_walk_again_base;
     foreach (pages[i]) begin
       bit fixed = i < fixed_rounds;
       if (i >= fixed_rounds + sweep_rounds) break;
-      rounds.push_back(make_round(
-                       $sformatf(
-                           "%s round %0d page %h", fixed ? "fixed" : "sweep", i, pages[i]
-                       ),
-                       pages[i],
-                       fixed
-                       ));
+      rounds.push_back(
+          make_round(
+          $sformatf("%s round %0d page %h", fixed ? "fixed" : "sweep", i, pages[i]), pages[i], fixed
+          ));
     end
     tb_log::info(
         $sformatf(
@@ -680,17 +781,14 @@ class tb_walk_again_replay_test extends tb_walk_again_base;
   virtual task body();
     int replayed = 0;
     int store_walked = 0;
-    env.log_reads = 1'b1;
     warm();
     start_traffic();
     foreach (rounds[i]) begin
       if (env.hung) break;
-      clear_reads();
       prepare(rounds[i]);
-      clear_reads();
       race(rounds[i], RESP_GUEST_PAGE_FAULT);
       if (rounds[i].load_track != null && rounds[i].load_track.first_forced) replayed++;
-      if (rounds[i].leaf_reads > 1) store_walked++;
+      if (rounds[i].reads.size() > 1) store_walked++;
     end
     stop_traffic("walk_again_replay traffic");
 
@@ -700,6 +798,7 @@ class tb_walk_again_replay_test extends tb_walk_again_base;
     tb_log::measure("walk_again_replay_rounds_replayed", $sformatf("%0d", replayed));
     tb_log::measure("walk_again_replay_rounds_with_store_walk", $sformatf("%0d", store_walked));
     report_totals("walk_again_replay");
+    check_meets("walk_again_replay");
     if (replayed == 0)
       tb_log::error("test setup: no load of the race hit in the L1 and replayed in the G stage");
     if (store_walked == 0)

@@ -304,14 +304,19 @@ module tb_l2;
     end
   endtask
 
-  // collector: new lookups, probe results and lane backpressure of one cycle
-  task automatic drive_collect(bit traffic, int now);
+  function automatic void idle_collect();
     collect_accept = '0;
     collect_info = '0;
     bank_valid = '0;
     bank_result = '0;
     huge_valid = '0;
     huge_result = '0;
+    miss_ready = '0;
+  endfunction
+
+  // collector: new lookups, probe results and lane backpressure of one cycle
+  task automatic drive_collect(bit traffic, int now);
+    idle_collect();
     miss_ready = MISS_LANES'($urandom) | MISS_LANES'($urandom);
 
     // results only reach lookups of earlier cycles, one per bank and one 1G result per core
@@ -486,10 +491,7 @@ module tb_l2;
       if (now >= COLLECT_CYCLES && busy == 0) break;
     end
 
-    collect_accept = '0;
-    bank_valid = '0;
-    huge_valid = '0;
-    miss_ready = '0;
+    idle_collect();
     if (busy != 0) fail($sformatf("%0d lookups still held after the drain", busy));
     $display("forced misses %0d, other misses %0d, hits %0d", forced_misses, plain_misses, hits);
     if (forced_misses < 1000 || plain_misses < 1000 || hits < 1000) begin
@@ -507,13 +509,7 @@ module tb_l2;
     fill = '0;
     kill = '0;
     va_probe = '0;
-    collect_accept = '0;
-    collect_info = '0;
-    bank_valid = '0;
-    bank_result = '0;
-    huge_valid = '0;
-    huge_result = '0;
-    miss_ready = '0;
+    idle_collect();
 
     tb_unit_pkg::read_test_args("huge_victim", test_name, seed);
     void'($urandom(seed));
