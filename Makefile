@@ -1,7 +1,7 @@
 BUILD_DIR ?= build
 UNIT ?=
 TEST ?=
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 1200
 BUILD_TIMEOUT ?= 3600
 JOBS ?= $(shell nproc)
 PNR_UNITS ?=

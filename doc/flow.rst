@@ -20,6 +20,12 @@ the time spent in Verilator and in make. The models are compiled at ``-O1``,
 which took 73% of the compile time of ``-Os`` on the ctx unit testbench and
 simulated as fast, while ``-O0`` simulated five times slower.
 
+Each run is stopped after ``TEST_TIMEOUT`` (1,200 s) of wall time, which only
+guards against a simulator that stops advancing, because every testbench
+ends a hang on its own cycle watchdog. The longest run, fence_random seed 3
+with 100,000 requests (about 910,000 cycles), took 547 s on a lightly loaded
+machine and reached the earlier limit of 600 s when the machine was shared.
+
 The four instances of the tree testbench share one model of ``dkt_top``. It
 is verilated once from ``dv/tree/block.f`` with ``--lib-create`` and compiled
 into a library, while the testbench is verilated with the generated wrapper in
@@ -57,7 +63,7 @@ test, so its generated C++ differs from that of make test only in the files
 of the mutated module, and ccache supplies every other object file. The rows
 of a unit whose baseline make mutants runs itself wait for that build. A
 mutant run stops at its first error line, and the first failing seed of a
-row stops its other seeds. Each run gets three times the limit of a test,
+row stops its other seeds. Each run gets one and a half times the limit of a test,
 so that a mutant that slows the design down ends on a bound of the
 testbench. A row whose test column names an eqy
 script (M16) runs that proof instead. The proof writes its result file beside

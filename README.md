@@ -152,7 +152,7 @@ test.
 | `make format`, `make format-check` | Verible formatting of every SystemVerilog file, in place or as a check (outside CI) |
 
 Every target writes below `BUILD_DIR` (default `build`) and runs at most
-`JOBS` jobs (default the number of CPUs). `TEST_TIMEOUT` (600 s) and
+`JOBS` jobs (default the number of CPUs). `TEST_TIMEOUT` (1,200 s) and
 `BUILD_TIMEOUT` (3,600 s) bound each test run and each build, and
 `make help` lists the targets and their variables.
 
