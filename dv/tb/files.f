@@ -14,6 +14,7 @@ dv/tb/tb_rules_monitor.sv
 dv/tb/tb_rules_taps.sv
 dv/tb/tb_top.sv
 dv/tb/tb_l2_req_monitor.sv
+dv/tb/tb_forced_monitor.sv
 dv/tb/tb_l2_probe_monitor.sv
 dv/tb/tb_l2_guard_monitor.sv
 dv/tb/tb_epoch_monitor.sv

@@ -13,7 +13,8 @@ module tb_l2_req_monitor
       for (int c = 0; c < NUM_CORES; c++)
         if (valid[c] && ready[c]) begin
           tb_pkg::tb_probe::l2_lookup(c, req[c].force_walk);
-          tb_pkg::tb_probe::l2_request(c, int'(req[c].slot), req[c].vpn, req[c].force_walk);
+          tb_pkg::tb_probe::l2_request(c, req[c].slot, req[c].vpn, req[c].force_walk);
+          tb_pkg::tb_forced::lookup(c, req[c]);
         end
 endmodule
 

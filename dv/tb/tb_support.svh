@@ -288,8 +288,8 @@ class tb_probe;
 
   // lookups with their slot and page, queued only while a test drains them
   typedef struct packed {
-    logic [31:0] core;
-    logic [31:0] slot;
+    logic [CORE_W-1:0] core;
+    logic [SLOT_W-1:0] slot;
     logic [VPN_W-1:0] vpn;
     logic force_walk;
   } l2_request_t;
@@ -297,10 +297,11 @@ class tb_probe;
   static bit keep_requests = 1'b0;
   static l2_request_t requests[$];
 
-  static function void l2_request(int core, int slot, logic [VPN_W-1:0] vpn, logic force_walk);
+  static function void l2_request(int core, logic [SLOT_W-1:0] slot, logic [VPN_W-1:0] vpn,
+                                  logic force_walk);
     l2_request_t request;
     if (!keep_requests) return;
-    request.core = core;
+    request.core = CORE_W'(core);
     request.slot = slot;
     request.vpn = vpn;
     request.force_walk = force_walk;
@@ -355,5 +356,72 @@ class tb_probe;
     longint sum = 0;
     foreach (l2_lookups[c]) sum += l2_lookups[c];
     return sum;
+  endfunction
+endclass
+
+// lookups on the L1 to L2 request interface, stamped for the forced-lookup check of every test
+class tb_forced;
+  typedef struct packed {
+    longint cycle;
+    logic [CORE_W-1:0] core;
+    l2_req_t request;
+  } lookup_t;
+
+  // advanced after every edge by tb_forced_monitor, so every sampler of one edge reads one value
+  static longint cycle = 0;
+  static lookup_t lookups[$];
+
+  static function void lookup(int core, l2_req_t request);
+    lookup_t entry;
+    entry.cycle = cycle;
+    entry.core = CORE_W'(core);
+    entry.request = request;
+    lookups.push_back(entry);
+  endfunction
+endclass
+
+// one request of a core port as the forced-lookup check follows it
+class tb_forced_track;
+  core_req_t req;
+  bit fence;
+  bit looks_up;
+  longint accept;
+  longint valid;
+  bit fenced;
+  longint mark;
+  int forced;
+  int worst;
+  longint lives[$];
+  string history;
+
+  function new(core_req_t request, longint cycle, bit fence_near, longint fence_mark);
+    req = request;
+    fence = request.op != OP_TRANSLATE;
+    looks_up = !fence && !answered_without_lookup(request);
+    accept = cycle;
+    valid = -1;
+    fenced = fence_near;
+    mark = fence_mark;
+    forced = 0;
+    worst = 0;
+    history = "";
+  endfunction
+
+  function logic [VPN_W-1:0] page();
+    return VPN_W'(req.rs1 >> 12);
+  endfunction
+
+  // a lookup handshaken after this request and before its response was valid
+  function bit owns(longint cycle, logic [VPN_W-1:0] vpn);
+    return looks_up && accept < cycle && (valid < 0 || valid > cycle) && page() == vpn;
+  endfunction
+
+  function void charge(longint cycle, logic [SLOT_W-1:0] slot, longint life);
+    int same = 1;
+    foreach (lives[i]) if (lives[i] == life) same++;
+    lives.push_back(life);
+    forced++;
+    if (same > worst) worst = same;
+    history = {history, $sformatf(" %0d (slot %0d)", cycle, slot)};
   endfunction
 endclass
