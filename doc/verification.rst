@@ -850,6 +850,21 @@ on the L1-to-L2 request port (``tb_probe::l2_request``, called by
 each with one load a round in 128 fixed and 128 drawn rounds of
 walk_again_repeat, or 64 of each in walk_again_replay.
 
+Every dv/tb test also checks the rule for all of its traffic
+(``dv/tb/tb_forced_monitor.sv``, bound into dkt_top). A forced lookup is
+charged to every translation of its core and page that was accepted before
+it and not yet answered, because the followers of a miss slot share its
+lookups, and the charges are counted per life of the miss slot, which starts
+again at every lookup without ``force_walk`` and at every relookup. A
+translation that no fence or reset met, counted from two cycles before its
+handshake to its response, fails the test when one slot life charged it more
+than once. A forced lookup that no outstanding translation of its page can
+own is an error too. The monitor prints its counts on a ``[rules] forced
+lookups`` line. The run of random seed 5 checked 20,000 translations with 29 forced
+lookups, perm_mix seed 1 checked 3,114 of 20,586 (the others met a fence)
+with 137 forced lookups, and walk_again_repeat seed 1 checked 62,172 with 64,
+each at most one a slot life.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 10 60
