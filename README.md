@@ -392,7 +392,7 @@ end, now joins no walk that has begun, so its walker counts its VS
 permission class and, without fences, a translation makes at most one forced
 walk, whatever the other cores send. Its RTL is that of commit 989a334, and
 its flow files are those of commit cf290b0. After 989a334 only the
-testbenches and the documents changed. No ECO or metal
+testbenches, the test and mutant scripts and the documents changed. No ECO or metal
 change was made, so none is kept. `bash .ci/run` passes on every landing,
 and the known issues above hold no data corruption and no hang.
 
