@@ -2929,7 +2929,7 @@ Results
 ~~~~~~~
 
 The figures come from the ``make coverage`` of one ``bash .ci/run`` on a
-clean clone of commit f729345 with an empty HOME, 189 runs, all passing. The
+clean clone of commit 87ec70f with an empty HOME, 197 runs, all passing. The
 target reported them as met and listed the four points below as missed.
 
 =========  ============  =======  ==========  =======
@@ -2938,7 +2938,7 @@ Unit       Lines         Share    Branches    Share
 ctx        174 of 174    100.0%   104 of 104  100.0%
 dkt_top    32 of 32      100.0%   21 of 22    95.5%
 l1         117 of 117    100.0%   148 of 148  100.0%
-l2         264 of 264    100.0%   116 of 116  100.0%
+l2         265 of 265    100.0%   116 of 116  100.0%
 lib        66 of 66      100.0%   40 of 42    95.2%
 pte        13 of 13      100.0%   6 of 6      100.0%
 scrub      15 of 15      100.0%   14 of 14    100.0%
@@ -2946,7 +2946,7 @@ sdn        119 of 119    100.0%   106 of 106  100.0%
 walk       283 of 283    100.0%   96 of 96    100.0%
 wc         175 of 175    100.0%   111 of 112  99.1%
 wsched     70 of 70      100.0%   58 of 58    100.0%
-total      1328 of 1328  100.0%   820 of 824  99.5%
+total      1329 of 1329  100.0%   820 of 824  99.5%
 =========  ============  =======  ==========  =======
 
 All four cover properties of the RTL (FourLaneMerge, QueueFullBackpressure,
