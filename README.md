@@ -374,7 +374,7 @@ fails on any error that its pattern does not match.
 | Flop models of the netlist smoke | Verilator 5.052 turns the sequential UDP tables of the PDK's flop models into blocking assignments, so a flop can take the value that its driving flop takes on the same edge. The Verilator build of the netlist therefore takes its flops from `dv/gate/seq_cells.sv`, which update with nonblocking assignments. Every `make gate` first compares these models with the PDK's in Icarus and fails on a flop of the netlist that has no model. The PDK's flop models run only in the Icarus reset check. A routed netlist has not been simulated. |
 | `dv/tb` at the reduced sizes | Only `smoke` is part of `make gate`. Of the other tests run once at the reduced sizes, `modes`, `merge`, `corners`, `reset`, `random` (5,000 requests) and `fence_random` pass (seed 1 each). `same_page` sends up to seven back-to-back misses to one page and expects one L2 lookup, which needs more miss slots than the two of the reduced slice. `reset_walks` expects more reads in flight than two walkers make. `bank_storm` answers 8 requests later than the response bound that the testbench checks, with two walkers in place of 16. `perm_mix` fails in the same way on seeds 1, 2, 30 to 33, 35 to 37 and 39 (2 to 12 requests a seed answered up to 7,806 cycles after acceptance, against the testbench's bound of 6,208 cycles with two walkers), and passes on seeds 34 and 38. Every request is answered and matches the model, and commit 72c0e6e, before the relookup change, fails the same seeds with the same errors. All four pass at full size. |
 | Mutants | Every one of the 40 rows is enabled. Each row is a deliberate one-line fault, applied to a copy of the repository. Thirty rows were drawn at random. M32 to M41 were placed by hand on lines that changed after the draw (the eviction withhold in dkt_ctx_resolve and dkt_sdn, the alive flop of dkt_ctx_resolve, the relookup hold, the free-entry count of the walk scheduler, the PTE valid of the walker step, the relookup count, the walker match and peer rule of forced misses in the walk scheduler, and the force bit of the L2 collector), and each is killed by a unit test (`doc/verification.rst`). In the `bash .ci/run` of commit f729345, with 37 rows, `make mutants` killed 34 rows, proved M16 equivalent and waived two. M39 to M41 were killed by `scripts/run_mutants` on commit 989a334. Two rows are waived as equivalent, each proved by eqy at reduced sizes on the RTL of this commit (`dv/mutants/M17.result` with 2 miss slots per slice, `dv/mutants/M19.result` with 2 walkers, both written by `dv/mutants/prove_equivalent`). M16 is proved equivalent by its eqy run in every `make mutants`, with 2 cores, 4 VMID and 8 context entries. None of the three proofs covers the full sizes. M27 (a fill fenced while it waits in the L2 fill register is written anyway) runs on `meet_address_answer`, which returns a translation that an sfence.vma with an address had replaced. `fence_fill_wait` seed 2 also kills it, where the array check reports the L2 bank write of a fill whose page an hfence.vvma had probed while the fill waited. M30 left the table because it does not build (a combinational loop that `make elab` rejects), and M31 was drawn in its place. |
-| Time of `bash .ci/run` | The requirements aim at about half an hour on eight CPUs. The run on commit 87ec70f took 5,046 s on eight CPUs shared with other runs (see Times), and make test alone 3,884 s. make test is bound by the sum of its runs rather than by one chain of builds: about 18,000 CPU seconds of runs, of which the 44 `bcast_stall` seeds of `dv/tree` take about 7,000, after builds of `dv/tree` and `dv/tb` that took 1,577 s and 707 s there. Compiling the models at `-O2` or `-O3` in place of `-O1` gave no gain that stood out from the spread of repeated runs. The two-CPU time was not measured. |
+| Time of `bash .ci/run` | The requirements aim at about half an hour on eight CPUs. The run on commit 87ec70f took 5,046 s on eight CPUs shared with other runs (see Times), and make test alone 3,884 s. make test is bound by the sum of its runs rather than by one chain of builds: 23,683 s of runs in all on that shared machine, of which the 38 `bcast_stall` runs of `dv/tree` took 7,206 s, after builds of `dv/tree` and `dv/tb` that took 1,577 s and 707 s there. Compiling the models at `-O2` or `-O3` in place of `-O1` gave no gain that stood out from the spread of repeated runs. The two-CPU time was not measured. |
 | Reset of one instance of a tree | Every instance of a tree must share one reset. Resetting one instance alone is not supported. |
 | Hold of fences after walk restarts | While a walk anywhere in the tree has been restarted twice by fences, or a translation has been looked up again twice, every new fence is held at every core port, not only the fences that cover that request. A core that holds back the response of such a translation keeps the hold raised until it accepts it. In `bcast_stall` on commit bdf2cc1, a leaf whose cores held their responses for 11,240 cycles while broadcasting raised the hold 1,675 and 1,822 cycles into the stall (seeds 1 and 2), and the local fences of the other three instances waited at their ports until the stall ended, up to 9,560 and 9,422 cycles. |
 | Fence parked on an epoch floor at the top level | `floor_park` (seeds 1 to 3) steps one context's epoch about 3,930 times in 4,000 fences, one step every 28 cycles with walks that read no memory, while address fences keep one L2 bank probing in 92% of cycles. It fails because no fence is parked. Each step needs a fill from a walk that starts after the fence, and the urgent scrubber moves the floor within 1,541 cycles, so a park needs a step every 12 cycles or less (24 after an idle sweep). `floor_note_park` (seeds 1 to 3) fences on each fill note of the current epoch instead, steps once in about 28 cycles (26 without its checks of the skipped advance) and fails the same way, because two urgent sweeps of 936 to 1,476 cycles each leave too little time for the last 127 steps. A park is shown only by the dkt_ctx unit test `floor_block`. The model binds a parked fence from its retry where the retry can be told apart, otherwise from its answer, and no top-level test changes a table under a parked fence. |
