@@ -18,7 +18,10 @@ one GNU make jobserver of ``JOBS`` tokens, so a long build uses the jobs that
 the others leave free. A ``BUILT`` line gives the wall time of each build and
 the time spent in Verilator and in make. The models are compiled at ``-O1``,
 which took 73% of the compile time of ``-Os`` on the ctx unit testbench and
-simulated as fast, while ``-O0`` simulated five times slower.
+simulated as fast, while ``-O0`` simulated five times slower. The Verilator
+runtime library is compiled at ``-O2`` in place of its default ``-Os``,
+because filling the coverage tables of the four ``dv/tree`` instances took a
+third of a short tree run (tree_smoke took 11 s in place of 17 s).
 
 Each run is stopped after ``TEST_TIMEOUT`` (1,200 s) of wall time, which only
 guards against a simulator that stops advancing, because every testbench
